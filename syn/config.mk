@@ -1,0 +1,46 @@
+# ----------------------------------------------------------------------------
+# config.mk : layout settings for the ASAP7 flow
+# ----------------------------------------------------------------------------
+
+SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+export DESIGN_NAME     ?= kg_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+export PLATFORM         = asap7
+
+# The layout starts from the synthesized netlist, not from the RTL.
+export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
+export SDC_FILE       = $(SYN_DIR)/constraints.sdc
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# RAM macros
+# ============================================================================
+
+# Every macro with a simulation model under rtl/common/macros
+MACRO_NAMES := $(sort $(shell sed -n \
+	's/^[[:space:]]*module[[:space:]]\+\(fake[A-Za-z0-9_]*\).*/\1/p' \
+	$(RTL_DIR)/common/macros/*.sv 2>/dev/null))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 2
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
