@@ -1,0 +1,126 @@
+// ============================================================================
+// kg_fifo_checker.sv : assertions for kg_fifo
+// ============================================================================
+
+module kg_fifo_checker #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       wr_valid,
+    input logic                       wr_ready,
+    input logic [          WIDTH-1:0] wr_data,
+    input logic                       rd_valid,
+    input logic                       rd_ready,
+    input logic [          WIDTH-1:0] rd_data,
+    input logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  logic push;
+  logic pop;
+
+  assign push = wr_valid && wr_ready;
+  assign pop  = rd_valid && rd_ready;
+
+  // Checks pause on the sampled reset, so the edge that ends a reset is not
+  // judged on values from inside it.
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  // verilog_format: in_reset
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  a_reset_blocks_ports :
+  assert property (@(posedge clk) !rst_n |-> !wr_ready && !rd_valid);
+
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) !$isunknown(
+      {wr_ready, rd_valid, count}
+  ));
+
+  a_known_read_data :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) rd_valid |-> !$isunknown(
+      rd_data
+  ));
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) rst_n && wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_data
+  ));
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) rst_n && rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ));
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  a_count_limit :
+  assert property (@(posedge clk) disable iff ($sampled(in_reset)) int'(count) <= DEPTH);
+
+  a_ready_matches_count :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) wr_ready == (int'(count) < DEPTH) && rd_valid == (count != '0));
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) $past(
+      rst_n
+  ) |-> int'(count) == int'($past(
+      count
+  )) + int'($past(
+      push
+  )) - int'($past(
+      pop
+  )));
+
+  // verilog_format: on
+
+  // ==========================================================================
+  // Order
+  // ==========================================================================
+
+  logic [WIDTH-1:0] expected_words[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_words.delete();
+    end else begin
+      if (pop) begin
+        a_no_underflow :
+        assert (expected_words.size() != 0)
+        else $error("kg_fifo_checker: read from an empty FIFO");
+        if (expected_words.size() != 0) begin
+          a_order :
+          assert (rd_data == expected_words[0])
+          else $error("kg_fifo_checker: read %h, expected %h", rd_data, expected_words[0]);
+          void'(expected_words.pop_front());
+        end
+      end
+      if (push) begin
+        expected_words.push_back(wr_data);
+        a_no_overflow :
+        assert (expected_words.size() <= DEPTH)
+        else $error("kg_fifo_checker: more than %0d words held", DEPTH);
+      end
+    end
+  end
+
+endmodule

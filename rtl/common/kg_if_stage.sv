@@ -1,0 +1,42 @@
+// ============================================================================
+// kg_if_stage.sv : scheduler and command queue exchange
+// ============================================================================
+
+interface kg_if_stage;
+  import kg_pkg::*;
+
+  // Requests from the scheduler, one stage write answers each
+  logic                     req_valid;
+  logic                     req_ready;
+  stage_request_e           req_kind;
+  logic [CHANNEL_W-1:0]     req_channel;
+  logic [EPOCH_W-1:0]       req_epoch;
+
+  // Command stage write, after the request's status records were accepted
+  logic                     stage_valid;
+  logic                     stage_ready;
+  logic [CHANNEL_W-1:0]     stage_channel;
+  chan_update_t             stage_update;  // slew positioned fields left zero
+
+  // START at the head of an idle channel's list
+  logic                     start_valid;
+  logic                     start_ready;
+  logic [CHANNEL_W-1:0]     start_channel;
+  logic [INDEX_W-1:0]       start_sample;
+  logic [EPOCH_W-1:0]       start_epoch;
+  logic                     start_done;    // pulse, in start order
+  logic                     start_ok;      // configuration passed its checks
+
+  modport scheduler(
+      output req_valid, input req_ready, output req_kind, output req_channel, output req_epoch,
+      input stage_valid, output stage_ready, input stage_channel, input stage_update,
+      input start_valid, output start_ready, input start_channel, input start_sample,
+      input start_epoch, output start_done, output start_ok
+  );
+  modport queue(
+      input req_valid, output req_ready, input req_kind, input req_channel, input req_epoch,
+      output stage_valid, input stage_ready, output stage_channel, output stage_update,
+      output start_valid, input start_ready, output start_channel, output start_sample,
+      output start_epoch, input start_done, input start_ok
+  );
+endinterface
