@@ -1,0 +1,2 @@
+rtl/dfe/kg_dfe_checker.sv
+rtl/dfe/kg_dfe_bind.sv
