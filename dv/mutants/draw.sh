@@ -4,6 +4,9 @@
 # ----------------------------------------------------------------------------
 set -euo pipefail
 
+# A bare & in a replacement must stay a literal ampersand.
+shopt -u patsub_replacement 2>/dev/null || true
+
 if [ $# -ne 3 ]; then
   echo "usage: dv/mutants/draw.sh UNIT COUNT CONTROL_COUNT" >&2
   exit 2
@@ -176,7 +179,8 @@ mutate() {
 # Rows already drawn are passed over, so a second draw only adds rows.
 drawn=$(awk -F'\t' '!/^#/ && $1 != "id" { print $3 "\t" $4 }' "$table")
 last_id=$(awk -F'\t' '!/^#/ && $1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
-test_name=$(awk -F'\t' -v prefix="${unit}_" '!/^#/ && index($1, prefix) == 1 { print $1; exit }' dv/tests.tsv 2>/dev/null || true)
+test_name=$(awk -F'\t' -v prefix="${unit}_" '!/^#/ && index($1, prefix) == 1 { print $1; exit }' \
+  dv/tests.tsv dv/unit/*/tests.tsv 2>/dev/null || true)
 
 pool=$(candidates "${sources[@]}" | shuf --random-source=<(random_source "$seed"))
 rows=()
