@@ -14,6 +14,7 @@ SIM_FLAGS        :=
 SIM_FILELIST     := -f
 SIM_TOP          := --top
 SIM_SEED         := --seed
+SIM_PARAM        := -G
 SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
 SIM_STATUS       := --status {status} --status-ended
 SIM_BUILD_ERROR  := refused
