@@ -9,7 +9,7 @@ cd "$root"
 
 table=${TEST_TABLE:-dv/tests.tsv}
 shopt -s nullglob
-unit_tables=(dv/unit/*/tests.tsv dv/top/tests.tsv)
+unit_tables=(dv/unit/*/tests.tsv dv/top/tests.ts[v])
 shopt -u nullglob
 log_dir=${TEST_LOG_DIR:-build/test}
 jobs=${TEST_JOBS:-$(nproc)}
@@ -17,7 +17,7 @@ timeout_s=${TEST_TIMEOUT:-600}
 pattern=${TESTS:-}
 
 # Simulator settings from make
-for name in SIM SIM_FILELIST SIM_TOP SIM_SEED SIM_RANDOM_STATE SIM_STATUS SIM_BUILD_ERROR; do
+for name in SIM SIM_FILELIST SIM_TOP SIM_SEED SIM_PARAM SIM_RANDOM_STATE SIM_STATUS SIM_BUILD_ERROR; do
   if [ -z "${!name:-}" ]; then
     echo "run_tests.sh: $name is not set; run the tests through make test" >&2
     exit 2
@@ -97,8 +97,15 @@ run_one() {
   command+=($SIM_FILELIST "${row_list[$name]}" $SIM_TOP "${row_top[$name]}")
   command+=($SIM_SEED "${row_seed[$name]}")
   command+=(${SIM_STATUS//\{status\}/$status_file})
+  # param:NAME=VALUE overrides a parameter of the testbench top
   read -ra extra <<<"${row_args[$name]}"
-  command+=("${extra[@]}")
+  for word in "${extra[@]}"; do
+    if [[ $word == param:* ]]; then
+      command+=("$SIM_PARAM${word#param:}")
+    else
+      command+=("$word")
+    fi
+  done
 
   # Random start state of the DUT: random-state=MODULE, or random-state for
   # the module kg_X of a testbench tb_X
