@@ -1,0 +1,1 @@
+rtl/ring/kg_ring.sv

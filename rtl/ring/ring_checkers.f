@@ -1,0 +1,2 @@
+rtl/ring/kg_ring_checker.sv
+rtl/ring/kg_ring_binds.sv
