@@ -8,7 +8,7 @@ interface kg_if_band_sample #(
   import kg_pkg::*;
 
   logic                     valid;
-  logic                     first;    // first sample after a timebase restart
+  logic                     first;    // first sample after a timebase restart, only with valid
   logic [INDEX_W-1:0]       index;    // sub-band sample index
   logic signed [WIDTH-1:0]  i;
   logic signed [WIDTH-1:0]  q;

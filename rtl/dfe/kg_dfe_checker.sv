@@ -85,6 +85,10 @@ module kg_dfe_checker
     assert property (@(posedge clk) disable iff (!rst_n) band_valid[b] |-> band_first[b] == !seen_q)
     else $error("kg_dfe_checker: band %0d first flag %0b wrong", b, $sampled(band_first[b]));
 
+    a_first_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) band_first[b] |-> band_valid[b])
+    else $error("kg_dfe_checker: band %0d first without valid", b);
+
     a_not_blanked :
     assert property (@(posedge clk) disable iff (!rst_n) band_valid[b] |-> !band_blanked[b])
     else $error("kg_dfe_checker: band %0d blanked set", b);

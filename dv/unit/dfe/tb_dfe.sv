@@ -312,6 +312,8 @@ module tb_dfe;
     endcase
   endfunction
 
+  localparam int RESTART_SWEEP = 48;
+
   task automatic idle(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -368,6 +370,22 @@ module tb_dfe;
     for (int b = 0; b < BANDS; b++) begin
       cfg.nco_frequency[b] = $urandom();
     end
+  endtask
+
+  // Restart pulse on its own, with the first sample after the spacing limit
+  task automatic restart_alone(input longint unsigned start);
+    for (int b = 0; b < BANDS; b++) begin
+      cfg_word[b]          = random_word();
+      cfg.nco_frequency[b] = cfg_word[b];
+    end
+    next_count           = start;
+    sample_number        = 0;
+    timebase.restart     = 1'b1;
+    timebase.first_count = start;
+    @(negedge clk);
+    timebase.restart = 1'b0;
+    idle(MIN_GAP);
+    send_sample(1'b1, $urandom_range(MAX_GAP, MIN_GAP));
   endtask
 
   // Reset while samples keep arriving, which the design must ignore
@@ -460,6 +478,17 @@ module tb_dfe;
         end
       endcase
       start_timebase(random_start());
+    end
+
+    // Restart at every distance from the last sample, so a restart meets
+    // each pipeline position of every band
+    for (int offset = 1; offset <= RESTART_SWEEP; offset++) begin
+      for (int k = 0; k < 24; k++) begin
+        send_sample(1'b0, $urandom_range(MAX_GAP, MIN_GAP));
+      end
+      send_sample(1'b0, offset);
+      abrupt_restarts++;
+      restart_alone(random_start());
     end
 
     idle(DRAIN_CYCLES);
