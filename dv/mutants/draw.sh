@@ -25,7 +25,13 @@ table=dv/mutants/mutants.tsv
 seed="kg-mutants-$unit"
 
 shopt -s nullglob
-sources=(rtl/"$unit"/*.sv)
+sources=()
+for source in rtl/"$unit"/*.sv; do
+  case $source in
+    *_checker.sv | *_bind.sv | *_binds.sv) ;;
+    *) sources+=("$source") ;;
+  esac
+done
 if [ ${#sources[@]} -eq 0 ]; then
   echo "draw.sh: no source in rtl/$unit" >&2
   exit 1
