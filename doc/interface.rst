@@ -505,8 +505,8 @@ the low nibble and Q in the high nibble.
 A block is complete when all of its samples have been written since the
 last restart. The first block of a timebase is the first whose first sample
 came at or after the restart, so a partial block at the restart is never
-complete. With ``B`` the newest complete block of a sub-band, blocks ``B - 6``
-to ``B`` are intact. Block ``B + 1`` is arriving into the slot that held block
+complete. With ``B`` the newest complete block of a sub-band, the blocks
+from ``B - 6`` to ``B`` that completed in the current timebase are intact. Block ``B + 1`` is arriving into the slot that held block
 ``B - 7``. A channel whose next block is older than ``B - 6`` has lost
 samples and is stopped with the reason OVERRUN (section 5.7).
 
@@ -799,7 +799,10 @@ number ``e0`` of its first epoch (epoch field). The channel's code phase at
 ``CH_START_CARRIER``, and its rates from ``CH_START_CODE_RATE`` and
 ``CH_START_CARRIER_RATE``. The rates apply from ``n0`` to ``n0 + 1`` on. The
 first correlated sample is ``n0``, on any lane of any word. The first epoch can
-be short, and its dump carries the FIRST flag.
+be short, and its dump carries the FIRST flag. If its remaining length
+``M L - (m L + j)`` chips is below the sub-band's minimum epoch length, it is
+lengthened by one epoch length as after a slew (section 4.9), so that no
+epoch shorter than the minimum is ever dumped.
 
 A START is applied when it reaches the head of the channel's queue, and its
 status is written then. The sample ``n0`` can lie in the future (the channel
