@@ -7,3 +7,9 @@
 // The package holds the constants of every unit, so a unit linted on its own
 // reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/kg_pkg.sv"
+
+// Notch slots
+// The adaptive notches pass their input through until they are built, so
+// their settings are not read yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mitig/kg_mitig_notch.sv" -match "*Signal is not used: 'enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mitig/kg_mitig_notch.sv" -match "*Signal is not used: 'mu_shift'*"

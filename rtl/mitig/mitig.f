@@ -1,0 +1,6 @@
+rtl/mitig/kg_mitig_blanker.sv
+rtl/mitig/kg_mitig_notch.sv
+rtl/mitig/kg_mitig_requant.sv
+rtl/mitig/kg_mitig_window.sv
+rtl/mitig/kg_mitig_band.sv
+rtl/mitig/kg_mitig.sv

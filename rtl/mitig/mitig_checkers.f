@@ -1,0 +1,2 @@
+rtl/mitig/kg_mitig_checker.sv
+rtl/mitig/kg_mitig_bind.sv
