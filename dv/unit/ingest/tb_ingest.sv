@@ -1,0 +1,1081 @@
+// ============================================================================
+// tb_ingest.sv : sample ingest testbench
+// ============================================================================
+
+module tb_ingest;
+  timeunit 1ps; timeprecision 1ps;
+
+  import kg_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int CORE_HIGH_PS = 870;
+  localparam int CORE_LOW_PS = 869;
+  localparam int ADC_NOMINAL_PS = 12219;
+  localparam int GAIN_LATENCY_EDGES = 16;
+  localparam int HISTOGRAM_LATENCY = 3;
+  localparam int AGC_SETTLE_CYCLES = 9;
+  localparam int CFG_SETTLE_CYCLES = 2;
+  localparam int STREAM_SLACK = 4;
+  localparam longint CYCLE_BUDGET = 4_000_000;
+  localparam int ERROR_PRINTS = 30;
+  localparam time DISTURB_WINDOW_PS = 200_000;
+
+  typedef logic [CONVERTERS*ADC_W-1:0] codes_t;
+  typedef logic [ADC_PATHS-1:0][GAIN_W-1:0] gains_t;
+  typedef logic [CONVERTERS-1:0][HIST_BINS-1:0][HIST_COUNT_W-1:0] histogram_t;
+
+  typedef struct {
+    longint     due_cycle;
+    histogram_t counts;
+  } publication_t;
+
+  typedef struct {
+    gains_t value;
+    longint superseded_edge;
+    time    superseded_time;
+  } gain_change_t;
+
+  // ==========================================================================
+  // Clocks, resets and DUT
+  // ==========================================================================
+
+  logic                  core_clk = 1'b0;
+  logic                  adc_clk = 1'b0;
+  logic                  core_rst_n = 1'b0;
+  logic                  adc_rst_n = 1'b0;
+  logic           [ 3:0] adc_l1_i = '0;
+  logic           [ 3:0] adc_l1_q = '0;
+  logic           [ 3:0] adc_l5 = '0;
+  logic           [ 7:0] agc_l1_gain;
+  logic           [ 7:0] agc_l5_gain;
+  logic           [63:0] adc_count;
+  logic                  adc_count_valid;
+  ingest_cfg_t           cfg;
+  ingest_status_t        status;
+  ingest_event_t         event_pulse;
+
+  kg_if_raw_sample raw ();
+  kg_if_timebase timebase ();
+
+  kg_ingest dut (
+      .adc_clk        (adc_clk),
+      .adc_rst_n      (adc_rst_n),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .adc_l1_i       (adc_l1_i),
+      .adc_l1_q       (adc_l1_q),
+      .adc_l5         (adc_l5),
+      .agc_l1_gain    (agc_l1_gain),
+      .agc_l5_gain    (agc_l5_gain),
+      .adc_count      (adc_count),
+      .adc_count_valid(adc_count_valid),
+      .cfg            (cfg),
+      .status         (status),
+      .event_pulse    (event_pulse),
+      .raw            (raw),
+      .timebase       (timebase)
+  );
+
+  // Core clock
+  always begin
+    #CORE_HIGH_PS core_clk = 1'b1;
+    #CORE_LOW_PS core_clk = 1'b0;
+  end
+
+  // ADC clock, each period drawn from the current range. A stop takes
+  // effect after the current period, with the clock low.
+  int adc_period_min_ps = ADC_NOMINAL_PS;
+  int adc_period_max_ps = ADC_NOMINAL_PS;
+  bit adc_clock_stopped = 1'b0;
+
+  initial begin
+    forever begin
+      int period;
+      wait (!adc_clock_stopped);
+      period = $urandom_range(adc_period_max_ps, adc_period_min_ps);
+      #(period - period / 2) adc_clk = 1'b1;
+      #(period / 2) adc_clk = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Error reporting
+  // ==========================================================================
+
+  int errors = 0;
+  string scenario;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= ERROR_PRINTS) begin
+      $error("[%0t] %s", $time, message);
+    end
+  endfunction
+
+  // ==========================================================================
+  // ADC driver
+  // ==========================================================================
+
+  // Codes spread around mid-scale: spread 7 is uniform, spread 3 has no
+  // outer code. The alternating pattern gives exactly half outer codes.
+  int spread = 7;
+  bit alternate = 1'b0;
+  bit alternate_phase = 1'b0;
+
+  function automatic logic [3:0] draw_code();
+    int offset;
+    offset = $urandom_range(spread, 0);
+    return $urandom_range(1, 0) ? 4'(8 + offset) : 4'(7 - offset);
+  endfunction
+
+  always @(negedge adc_clk) begin
+    if (alternate) begin
+      alternate_phase <= !alternate_phase;
+      adc_l1_i <= alternate_phase ? 4'd1 : 4'd7;
+      adc_l1_q <= alternate_phase ? 4'd14 : 4'd9;
+      adc_l5 <= alternate_phase ? 4'd0 : 4'd8;
+    end else begin
+      adc_l1_i <= draw_code();
+      adc_l1_q <= draw_code();
+      adc_l5   <= draw_code();
+    end
+  end
+
+  // ==========================================================================
+  // ADC-side model and checks
+  // ==========================================================================
+
+  // Each ADC reset starts a new epoch, and edge n of epoch e has the
+  // receiver count epoch_base[e] + n.
+  codes_t history[int][longint];
+  longint epoch_edges[int];
+  logic [63:0] epoch_base[int];
+  int adc_epoch = -1;
+  bit adc_was_reset = 1'b0;
+  bit adc_prev_known = 1'b0;
+  bit adc_prev_reset = 1'b1;
+  logic [63:0] adc_prev_count = '0;
+  longint adc_edge = 0;
+  longint adc_release_edge = 0;
+  time adc_release_time = 0;
+  longint core_release_edge = 0;
+  time core_release_time = 0;
+  bit core_in_reset = 1'b1;
+
+  gains_t expected_gain_word;
+  gains_t gain_tracked;
+  gain_change_t gain_changes[$];
+  gains_t gain_port_previous = '0;
+  longint gain_change_edge = 0;
+  longint gain_latency_max = 0;
+
+  function automatic longint edge_of(input int epoch, input logic [63:0] count);
+    return longint'(count - epoch_base[epoch]);
+  endfunction
+
+  // The port may lag a change by 16 ADC periods, counted in edges or, when
+  // the ADC clock runs faster than its nominal rate, in nominal periods.
+  function automatic bit recent(input longint edge_index, input time moment);
+    return edge_index + GAIN_LATENCY_EDGES >= adc_edge ||
+        moment + GAIN_LATENCY_EDGES * ADC_NOMINAL_PS >= $time;
+  endfunction
+
+  function automatic bit change_recent(input int index);
+    return recent(gain_changes[index].superseded_edge, gain_changes[index].superseded_time);
+  endfunction
+
+  function automatic bit gain_allowed(input gains_t value);
+    if (value == gain_tracked) begin
+      return 1'b1;
+    end
+    foreach (gain_changes[index]) begin
+      if (gain_changes[index].value == value && change_recent(index)) begin
+        return 1'b1;
+      end
+    end
+    return value == '0 && recent(adc_release_edge, adc_release_time);
+  endfunction
+
+  always @(posedge adc_clk) begin
+    gains_t port;
+    bit settled;
+    adc_edge++;
+
+    // Outputs of the previous edge
+    port = {agc_l5_gain, agc_l1_gain};
+    if (adc_prev_known) begin
+      if (adc_prev_reset) begin
+        if (adc_count_valid || port != '0) begin
+          fail($sformatf(
+               "ADC outputs not quiet after reset: valid %0b gains %h", adc_count_valid, port));
+        end
+      end else begin
+        if (!adc_count_valid || adc_count != adc_prev_count) begin
+          fail($sformatf(
+               "adc_count %0d valid %0b, expected %0d", adc_count, adc_count_valid, adc_prev_count
+               ));
+        end
+        settled = !core_in_reset && !recent(core_release_edge, core_release_time);
+        if (settled && !gain_allowed(port)) begin
+          fail($sformatf("gain port %h, expected %h", port, gain_tracked));
+        end
+        if (port == gain_tracked && port != gain_port_previous && gain_change_edge > core_release_edge &&
+            gain_change_edge > adc_release_edge) begin
+          if (adc_edge - gain_change_edge > gain_latency_max)
+            gain_latency_max = adc_edge - gain_change_edge;
+        end
+      end
+    end
+
+    // Track the expected gain word
+    gain_port_previous = port;
+    if (expected_gain_word != gain_tracked) begin
+      gain_changes.push_back('{value: gain_tracked, superseded_edge: adc_edge,
+                             superseded_time: $time});
+      gain_tracked = expected_gain_word;
+      gain_change_edge = adc_edge;
+    end
+    while (gain_changes.size() > 0 && !change_recent(
+        0
+    )) begin
+      void'(gain_changes.pop_front());
+    end
+
+    // Sample taken at this edge
+    adc_prev_known = 1'b1;
+    if (!adc_rst_n) begin
+      if (!adc_was_reset) begin
+        adc_epoch++;
+        epoch_edges[adc_epoch] = 0;
+        epoch_base[adc_epoch]  = '0;
+      end
+      adc_was_reset  = 1'b1;
+      adc_prev_reset = 1'b1;
+    end else begin
+      if (adc_was_reset) begin
+        adc_was_reset = 1'b0;
+        adc_release_edge = adc_edge;
+        adc_release_time = $time;
+      end
+      history[adc_epoch][epoch_edges[adc_epoch]] = {adc_l5, adc_l1_q, adc_l1_i};
+      adc_prev_count = epoch_base[adc_epoch] + 64'(epoch_edges[adc_epoch]);
+      epoch_edges[adc_epoch]++;
+      adc_prev_reset = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Core-side model
+  // ==========================================================================
+
+  longint core_cycle = 0;
+  bit core_prev_reset = 1'b0;
+
+  // Timebase
+  bit model_open = 1'b0;
+  bit awaiting_first = 1'b0;
+  time disturb_time = 0;
+  time open_time = 0;
+  int stream_epoch = 0;
+  logic [63:0] next_count = '0;
+  logic [63:0] model_first_count = '0;
+  logic [63:0] model_latest_count = '0;
+  logic [15:0] model_restarts = '0;
+  longint samples_checked = 0;
+  longint restarts_seen = 0;
+  longint last_sample_cycle = 0;
+
+  // Restart latency from its cause, in ADC periods
+  bit cause_pending = 1'b0;
+  longint cause_edge = 0;
+  longint latency_max = 0;
+
+  // Watchdog
+  longint watch_reference = 0;
+  longint watch_timeout = 0;
+  bit watch_enable = 1'b0;
+  longint clock_lost_seen = 0;
+
+  // Histograms
+  int log2_previous = 10;
+  bit window_full = 1'b0;
+  histogram_t model_bins;
+  longint outer_l1 = 0;
+  longint outer_l5 = 0;
+  logic [15:0] model_sequence = '0;
+  publication_t publications[$];
+  longint windows_checked = 0;
+
+  // Gain loop
+  logic [7:0] model_gain[ADC_PATHS];
+  longint settle_until = 0;
+  ingest_cfg_t cfg_previous;
+
+  function automatic int clamp_log2(input logic [4:0] value);
+    if (value < 10) return 10;
+    if (value > 24) return 24;
+    return int'(value);
+  endfunction
+
+  function automatic bit outer(input logic [3:0] code);
+    return code <= 3 || code >= 12;
+  endfunction
+
+  // Expected gain word from the model, o * 2^16 against threshold * n
+  function automatic void update_gain(input int path, input longint count_outer,
+                                      input longint samples);
+    longint measured;
+    longint above;
+    longint below;
+    int word;
+    measured = count_outer * 65536;
+    above = longint'(cfg.agc_high) * samples;
+    below = longint'(cfg.agc_low) * samples;
+    if (!cfg.agc_loop[path]) begin
+      return;
+    end
+    word = int'(model_gain[path]);
+    if (measured > above) begin
+      word = word - int'(cfg.agc_step);
+      if (word < 0) word = 0;
+    end else if (measured < below) begin
+      word = word + int'(cfg.agc_step);
+      if (word > 255) word = 255;
+    end
+    model_gain[path] = 8'(word);
+  endfunction
+
+  function automatic gains_t gain_word();
+    gains_t word;
+    for (int path = 0; path < ADC_PATHS; path++) begin
+      word[path] = cfg.agc_loop[path] ? model_gain[path] : cfg.agc_manual[path];
+    end
+    return word;
+  endfunction
+
+  function automatic void reset_model();
+    model_open = 1'b0;
+    awaiting_first = 1'b0;
+    model_first_count = '0;
+    model_latest_count = '0;
+    model_restarts = '0;
+    window_full = 1'b0;
+    model_sequence = '0;
+    publications.delete();
+    model_gain[0] = 8'd128;
+    model_gain[1] = 8'd128;
+    watch_enable = 1'b0;
+    watch_reference = core_cycle;
+    watch_timeout = cfg.stop_timeout;
+  endfunction
+
+  // The epoch of a new timebase is the newest one that has reached its
+  // restart count
+  function automatic int find_epoch(input logic [63:0] count);
+    for (int epoch = adc_epoch; epoch >= 0; epoch--) begin
+      longint edge_index;
+      if (!epoch_edges.exists(epoch)) continue;
+      edge_index = edge_of(epoch, count);
+      if (edge_index >= 0 && edge_index < epoch_edges[epoch]) begin
+        return epoch;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Histogram window of one sample, with the length in force when it was staged
+  function automatic void histogram_sample(input longint count, input codes_t codes,
+                                           input bit first, input int log2, input bit changed);
+    longint mask;
+    longint offset;
+    bit starts;
+    bit ends;
+    bit publish;
+    mask = (longint'(1) << log2) - 1;
+    offset = count & mask;
+    starts = (offset == 0);
+    ends = (offset == mask);
+    publish = ends && window_full && !first && !changed;
+    if (first) begin
+      window_full = starts;
+    end else if (starts) begin
+      window_full = 1'b1;
+    end
+    if (starts) begin
+      model_bins = '0;
+      outer_l1   = 0;
+      outer_l5   = 0;
+    end
+    for (int converter = 0; converter < CONVERTERS; converter++) begin
+      logic [3:0] code;
+      code = codes[converter*ADC_W+:ADC_W];
+      model_bins[converter][code] = model_bins[converter][code] + 1'b1;
+    end
+    outer_l1 += outer(codes[3:0]) + outer(codes[7:4]);
+    outer_l5 += outer(codes[11:8]);
+    if (changed) begin
+      window_full = 1'b0;
+    end
+    if (publish) begin
+      publications.push_back('{due_cycle: core_cycle + HISTOGRAM_LATENCY, counts: model_bins});
+      update_gain(0, outer_l1, longint'(2) << log2);
+      update_gain(1, outer_l5, longint'(1) << log2);
+      settle_until = core_cycle + AGC_SETTLE_CYCLES;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Core-side checks
+  // ==========================================================================
+
+  always @(posedge core_clk) begin
+    int log2_now;
+    bit log2_changed;
+    core_cycle++;
+    if (core_cycle > CYCLE_BUDGET) begin
+      $fatal(1, "FAIL tb_ingest %s: cycle watchdog after %0d core cycles", scenario, CYCLE_BUDGET);
+    end
+
+    // Outputs after a reset edge
+    if (core_prev_reset) begin
+      if (raw.valid || timebase.restart || timebase.open || status.restarts != '0 ||
+          status.clock_lost || event_pulse != '0 || status.histogram_sequence != '0) begin
+        fail("core outputs not quiet after reset");
+      end
+    end
+
+    if (!core_rst_n) begin
+      core_prev_reset = 1'b1;
+      core_in_reset   = 1'b1;
+      reset_model();
+      expected_gain_word = gain_word();
+    end else begin
+      if (core_prev_reset) begin
+        core_in_reset = 1'b0;
+        core_release_edge = adc_edge;
+        core_release_time = $time;
+        settle_until = core_cycle + CFG_SETTLE_CYCLES;
+      end
+      core_prev_reset = 1'b0;
+
+      // Restart
+      if (event_pulse.restart != timebase.restart) begin
+        fail("event restart differs from timebase restart");
+      end
+      if (timebase.restart) begin
+        if (model_open) begin
+          fail("restart while the timebase is open");
+        end
+        model_open = 1'b1;
+        awaiting_first = 1'b1;
+        model_restarts++;
+        restarts_seen++;
+        open_time = $time;
+        model_first_count = timebase.first_count;
+        if (cause_pending) begin
+          if (adc_edge - cause_edge > latency_max) latency_max = adc_edge - cause_edge;
+          cause_pending = 1'b0;
+        end
+      end
+
+      // Close, allowed only after an ADC reset or a clear of sample_enable
+      // shortly before or after the opening
+      if (!cfg.sample_enable || !adc_rst_n) begin
+        disturb_time = $time;
+      end
+      if (model_open && !timebase.open) begin
+        if (disturb_time + DISTURB_WINDOW_PS < open_time) begin
+          fail("timebase closed without a cause");
+        end
+        model_open = 1'b0;
+      end
+      if (timebase.open != model_open) begin
+        fail($sformatf("open %0b, expected %0b", timebase.open, model_open));
+      end
+
+      // Samples
+      if (raw.valid) begin
+        codes_t codes;
+        codes = {raw.l5, raw.l1_q, raw.l1_i};
+        if (!model_open) begin
+          fail("sample while closed");
+        end
+        if (awaiting_first) begin
+          if (!raw.first) fail("first sample of a timebase without first");
+          if (raw.count != model_first_count) begin
+            fail($sformatf("first sample count %0d, restart count %0d", raw.count, model_first_count
+                 ));
+          end
+          stream_epoch = find_epoch(raw.count);
+          if (stream_epoch < 0) fail($sformatf("first sample count %0d never captured", raw.count));
+        end else begin
+          if (raw.first) fail("first set inside a timebase");
+          if (raw.count != next_count) begin
+            fail($sformatf("sample count %0d, expected %0d", raw.count, next_count));
+          end
+        end
+        if (stream_epoch >= 0) begin
+          longint edge_index;
+          bit captured;
+          edge_index = edge_of(stream_epoch, raw.count);
+          captured = history[stream_epoch].exists(edge_index) &&
+              edge_index < epoch_edges[stream_epoch];
+          if (!captured) begin
+            fail($sformatf("sample count %0d not captured yet", raw.count));
+          end else if (history[stream_epoch][edge_index] != codes) begin
+            fail($sformatf(
+                 "sample %0d codes %h, driven %h",
+                 raw.count,
+                 codes,
+                 history[stream_epoch][edge_index]
+                 ));
+          end
+        end
+        if (timebase.count != raw.count) fail("timebase count differs from the sample count");
+        next_count = raw.count + 1'b1;
+        model_latest_count = raw.count;
+        awaiting_first = 1'b0;
+        samples_checked++;
+        last_sample_cycle = core_cycle;
+      end
+
+      // Histograms, with the length staged one cycle late
+      log2_now = clamp_log2(cfg.histogram_log2);
+      log2_changed = (log2_now != log2_previous);
+      if (raw.valid) begin
+        histogram_sample(longint'(raw.count), {raw.l5, raw.l1_q, raw.l1_i}, raw.first,
+                         log2_previous, log2_changed);
+      end else if (log2_changed) begin
+        window_full = 1'b0;
+      end
+      log2_previous = log2_now;
+
+      if (event_pulse.histogram_done) begin
+        if (publications.size() == 0 || publications[0].due_cycle != core_cycle) begin
+          fail("histogram published without a completed window");
+        end else begin
+          model_sequence++;
+          windows_checked++;
+          if (status.histogram != publications[0].counts) fail("histogram bins differ");
+          void'(publications.pop_front());
+        end
+      end else if (publications.size() > 0 && publications[0].due_cycle <= core_cycle) begin
+        fail("completed window not published");
+        void'(publications.pop_front());
+      end
+
+      // Status
+      if (status.open != timebase.open) fail("status open differs");
+      if (status.restarts != model_restarts) begin
+        fail($sformatf("restarts %0d, expected %0d", status.restarts, model_restarts));
+      end
+      if (status.first_count != model_first_count || timebase.first_count != model_first_count) begin
+        fail("first count changed inside a timebase");
+      end
+      if (status.latest_count != model_latest_count || timebase.count != model_latest_count) begin
+        fail($sformatf("latest count %0d, expected %0d", status.latest_count, model_latest_count));
+      end
+      if (status.histogram_sequence != model_sequence) fail("histogram sequence differs");
+
+      // Watchdog
+      begin
+        bit lost;
+        bit pulse;
+        lost  = (core_cycle - watch_reference >= watch_timeout + 2);
+        pulse = (core_cycle - watch_reference == watch_timeout + 2);
+        if (status.clock_lost != lost || event_pulse.clock_lost != pulse) begin
+          fail($sformatf(
+               "clock lost %0b pulse %0b, expected %0b %0b",
+               status.clock_lost,
+               event_pulse.clock_lost,
+               lost,
+               pulse
+               ));
+        end
+        if (pulse) clock_lost_seen++;
+      end
+      if (raw.valid || !watch_enable) begin
+        watch_reference = core_cycle;
+        watch_timeout   = cfg.stop_timeout;
+      end
+      watch_enable = cfg.sample_enable;
+
+      // Gain words
+      expected_gain_word = gain_word();
+      if (cfg != cfg_previous) begin
+        settle_until = core_cycle + CFG_SETTLE_CYCLES;
+      end
+      if (core_cycle >= settle_until && status.agc_gain != expected_gain_word) begin
+        fail($sformatf("gain word %h, expected %h", status.agc_gain, expected_gain_word));
+      end
+    end
+    cfg_previous = cfg;
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  task automatic adc_edges(input int count);
+    repeat (count) @(posedge adc_clk);
+  endtask
+
+  task automatic core_cycles(input int count);
+    repeat (count) @(posedge core_clk);
+  endtask
+
+  task automatic adc_range(input int min_ps, input int max_ps);
+    adc_period_min_ps = min_ps;
+    adc_period_max_ps = max_ps;
+  endtask
+
+  task automatic note_cause();
+    cause_pending = 1'b1;
+    cause_edge = adc_edge;
+  endtask
+
+  task automatic core_reset(input int cycles);
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    repeat (cycles) @(negedge core_clk);
+    core_rst_n = 1'b1;
+    note_cause();
+  endtask
+
+  task automatic adc_reset(input int edges);
+    @(negedge adc_clk);
+    disturb_time = $time;
+    adc_rst_n = 1'b0;
+    repeat (edges) @(negedge adc_clk);
+    adc_rst_n = 1'b1;
+    note_cause();
+  endtask
+
+  task automatic set_enable(input bit value);
+    @(negedge core_clk);
+    cfg.sample_enable = value;
+    if (value) note_cause();
+  endtask
+
+  // Moves the receiver count of the next edge, right after an ADC reset and
+  // before the restart opens, so that the runs below cross the 32-bit and
+  // 64-bit carries without simulating 2^32 edges.
+  logic [63:0] jump_value;
+
+  task automatic jump_count(input logic [63:0] value);
+    jump_value = value;
+    force dut.adc_inst.next_count_q = jump_value;
+    release dut.adc_inst.next_count_q;
+    epoch_base[adc_epoch] = value - 64'(epoch_edges[adc_epoch]);
+  endtask
+
+  task automatic stop_adc_clock();
+    adc_clock_stopped = 1'b1;
+    @(negedge adc_clk);
+  endtask
+
+  task automatic start_adc_clock();
+    adc_clock_stopped = 1'b0;
+  endtask
+
+  // The timebase must be open and every captured sample delivered within
+  // a few ADC periods
+  task automatic expect_streaming(input string label, input int max_edges);
+    int waited;
+    waited = 0;
+    adc_edges(2);
+    while (!(model_open && adc_epoch == stream_epoch && last_sample_cycle + 64 > core_cycle) &&
+           waited < max_edges) begin
+      @(posedge adc_clk);
+      waited++;
+    end
+    adc_edges(4);
+    @(posedge core_clk);
+    if (!model_open || adc_epoch != stream_epoch || epoch_edges[adc_epoch] - edge_of(
+            adc_epoch, next_count
+        ) > STREAM_SLACK) begin
+      fail($sformatf(
+           "%s: not streaming (open %0b, epoch %0d of %0d, delivered %0d of %0d)",
+           label,
+           model_open,
+           stream_epoch,
+           adc_epoch,
+           edge_of(
+               adc_epoch, next_count
+           ),
+           epoch_edges[adc_epoch]
+           ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic configure();
+    cfg = '0;
+    cfg.sample_enable = 1'b1;
+    cfg.stop_timeout = 24'd1000;
+    cfg.histogram_log2 = 5'd10;
+    cfg.agc_loop = 2'b11;
+    cfg.agc_manual[0] = 8'd40;
+    cfg.agc_manual[1] = 8'd200;
+    cfg.agc_low = 16'd16384;
+    cfg.agc_high = 16'd26214;
+    cfg.agc_step = 4'd7;
+  endtask
+
+  task automatic power_up();
+    core_rst_n = 1'b0;
+    adc_rst_n  = 1'b0;
+    adc_edges(4);
+    core_cycles(8);
+    fork
+      begin
+        @(negedge adc_clk);
+        adc_rst_n = 1'b1;
+      end
+      begin
+        @(negedge core_clk);
+        core_rst_n = 1'b1;
+      end
+    join
+    note_cause();
+    expect_streaming("power-up", 40);
+  endtask
+
+  task automatic run_stream();
+    spread = 7;
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+    adc_edges(4000);
+    spread = 5;
+    adc_edges(3000);
+    expect_streaming("stream", 8);
+  endtask
+
+  task automatic run_carry();
+    logic [63:0] starts[3] = '{
+        64'h0000_0000_FFFF_F800,
+        64'h0000_FFFF_FFFF_FA00,
+        64'hFFFF_FFFF_FFFF_F900
+    };
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+    foreach (starts[index]) begin
+      adc_reset(1);
+      jump_count(starts[index]);
+      expect_streaming("count jump", 40);
+      adc_edges(3000);
+      expect_streaming("count carry", 8);
+    end
+
+    // Restart counts on and around window boundaries, after full windows
+    for (int lead = 2; lead <= 14; lead++) begin
+      adc_edges(1100);
+      adc_reset(1);
+      jump_count(64'(1024 * lead) - 64'(lead) - 64'd1);
+      expect_streaming("window edge", 40);
+    end
+    adc_edges(2100);
+  endtask
+
+  task automatic run_ratios();
+    int ranges[4][2] = '{
+        '{ADC_NOMINAL_PS, ADC_NOMINAL_PS},
+        '{4500, 5500},
+        '{25000, 35000},
+        '{4000, 30000}
+    };
+    foreach (ranges[index]) begin
+      adc_range(ranges[index][0], ranges[index][1]);
+      spread = $urandom_range(7, 3);
+      adc_edges(2500);
+      expect_streaming($sformatf("ratio %0d", index), 8);
+      core_reset($urandom_range(20, 1));
+      expect_streaming($sformatf("ratio %0d core reset", index), 40);
+      adc_reset($urandom_range(3, 1));
+      expect_streaming($sformatf("ratio %0d ADC reset", index), 40);
+      adc_reset(1);
+      @(posedge dut.adc_ack);
+      adc_reset(1);
+      expect_streaming($sformatf("ratio %0d ADC reset at start", index), 40);
+    end
+  endtask
+
+  task automatic run_resets();
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+    adc_edges(300);
+
+    // Core reset alone, of random length, in mid-traffic
+    repeat (6) begin
+      adc_edges($urandom_range(200, 20));
+      core_reset($urandom_range(40, 1));
+      expect_streaming("core reset", 40);
+    end
+
+    // Four-cycle core reset between two ADC edges
+    adc_range(ADC_NOMINAL_PS, ADC_NOMINAL_PS);
+    repeat (4) begin
+      @(posedge adc_clk);
+      core_reset(4);
+      expect_streaming("short core reset", 40);
+    end
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+
+    // ADC reset alone, one edge and longer
+    repeat (6) begin
+      adc_edges($urandom_range(200, 20));
+      adc_reset($urandom_range(4, 1));
+      expect_streaming("ADC reset", 40);
+    end
+
+    // Core reset while the ADC clock is stopped
+    repeat (2) begin
+      adc_edges(50);
+      stop_adc_clock();
+      core_cycles(100);
+      core_reset($urandom_range(8, 1));
+      core_cycles(2000);
+      if (timebase.open) fail("timebase open with the ADC clock stopped after a core reset");
+      start_adc_clock();
+      note_cause();
+      expect_streaming("core reset, stopped ADC clock", 40);
+    end
+
+    // Resets during the restart handshake
+    repeat (6) begin
+      adc_edges(30);
+      core_reset(2);
+      adc_edges($urandom_range(8, 1));
+      if ($urandom_range(1, 0)) begin
+        adc_reset(1);
+      end else begin
+        core_reset($urandom_range(6, 1));
+      end
+      expect_streaming("reset during restart", 60);
+    end
+
+    // Both resets together
+    repeat (3) begin
+      adc_edges(100);
+      fork
+        core_reset($urandom_range(30, 1));
+        adc_reset($urandom_range(3, 1));
+      join
+      expect_streaming("both resets", 40);
+    end
+
+    // ADC reset as the ADC side starts a timebase
+    repeat (4) begin
+      adc_edges(40);
+      adc_reset(1);
+      @(posedge dut.adc_ack);
+      adc_reset(1);
+      expect_streaming("ADC reset at start", 60);
+    end
+
+    // ADC reset right after a restart opens
+    repeat (4) begin
+      adc_edges(40);
+      adc_reset(1);
+      wait (timebase.restart);
+      adc_reset(1);
+      expect_streaming("ADC reset after opening", 60);
+    end
+  endtask
+
+  task automatic run_clock_stop();
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+    @(negedge core_clk);
+    cfg.stop_timeout = 24'd300;
+    adc_edges(200);
+
+    // Stops longer than the timeout
+    repeat (4) begin
+      adc_edges($urandom_range(100, 10));
+      stop_adc_clock();
+      core_cycles($urandom_range(1500, 400));
+      start_adc_clock();
+      expect_streaming("clock stop", 8);
+    end
+
+    // Stops shorter than the timeout
+    repeat (4) begin
+      adc_edges($urandom_range(100, 10));
+      stop_adc_clock();
+      core_cycles($urandom_range(200, 20));
+      start_adc_clock();
+      expect_streaming("short clock stop", 8);
+    end
+
+    // Stop during the restart handshake
+    repeat (2) begin
+      adc_edges(50);
+      adc_reset(1);
+      adc_edges($urandom_range(6, 1));
+      stop_adc_clock();
+      core_cycles(800);
+      start_adc_clock();
+      note_cause();
+      expect_streaming("clock stop during restart", 40);
+    end
+    if (clock_lost_seen < 4) fail($sformatf("clock loss reported %0d times", clock_lost_seen));
+  endtask
+
+  task automatic run_enable();
+    adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
+    adc_edges(200);
+
+    // One-cycle and longer clears while open
+    repeat (4) begin
+      adc_edges($urandom_range(100, 10));
+      set_enable(1'b0);
+      core_cycles($urandom_range(300, 1));
+      if ($urandom_range(1, 0)) adc_edges($urandom_range(40, 1));
+      set_enable(1'b1);
+      expect_streaming("enable", 40);
+    end
+
+    // Random toggling, then steady
+    repeat (3) begin
+      repeat (40) begin
+        set_enable(1'(($urandom_range(3, 0)) != 0));
+        core_cycles($urandom_range(40, 1));
+      end
+      set_enable(1'b1);
+      expect_streaming("enable toggling", 40);
+    end
+
+    // Enabled in the first cycle after a core reset
+    @(negedge core_clk);
+    cfg.sample_enable = 1'b0;
+    core_reset(5);
+    cfg.sample_enable = 1'b1;
+    note_cause();
+    expect_streaming("enable after core reset", 40);
+
+    // Disabled with the ADC clock stopped
+    stop_adc_clock();
+    set_enable(1'b0);
+    core_cycles(500);
+    set_enable(1'b1);
+    core_cycles(500);
+    start_adc_clock();
+    note_cause();
+    expect_streaming("enable with clock stopped", 40);
+  endtask
+
+  task automatic run_agc();
+    adc_range(4500, 5500);
+    cfg.agc_step = 4'd15;
+
+    // Down to zero with wide codes, up to full scale with narrow codes
+    spread = 7;
+    adc_edges(1024 * 11);
+    if (model_gain[0] != 8'd0 || model_gain[1] != 8'd0) fail("gain loop did not reach zero");
+    spread = 3;
+    adc_edges(1024 * 19);
+    if (model_gain[0] != 8'd255 || model_gain[1] != 8'd255)
+      fail("gain loop did not reach full scale");
+
+    // Exactly on both thresholds, then one above
+    alternate = 1'b1;
+    @(negedge core_clk);
+    cfg.agc_high = 16'd32768;
+    cfg.agc_low  = 16'd32768;
+    adc_edges(1024 * 3);
+    @(negedge core_clk);
+    cfg.agc_high = 16'd32767;
+    adc_edges(1024 * 3);
+    alternate = 1'b0;
+
+    // Manual words and a switch back to the loop
+    @(negedge core_clk);
+    cfg.agc_loop = 2'b00;
+    cfg.agc_high = 16'd26214;
+    cfg.agc_low  = 16'd16384;
+    adc_edges(1024 * 2);
+    @(negedge core_clk);
+    cfg.agc_manual[0] = 8'd17;
+    cfg.agc_manual[1] = 8'd99;
+    adc_edges(1024 * 2);
+    @(negedge core_clk);
+    cfg.agc_loop = 2'b01;
+    spread = 5;
+    adc_edges(1024 * 3);
+
+    // Longer windows, a length change while open, and clamping
+    @(negedge core_clk);
+    cfg.agc_loop = 2'b11;
+    cfg.histogram_log2 = 5'd11;
+    adc_edges(1024 * 5);
+    @(negedge core_clk);
+    cfg.histogram_log2 = 5'd3;
+    adc_edges(1024 * 3);
+    @(negedge core_clk);
+    cfg.histogram_log2 = 5'd31;
+    adc_edges(1024 * 2);
+    @(negedge core_clk);
+    cfg.histogram_log2 = 5'd10;
+    adc_edges(1024 * 2);
+
+    // Gain port through an ADC reset and a core reset
+    adc_reset(2);
+    expect_streaming("gain after ADC reset", 40);
+    adc_edges(1024 * 2);
+    core_reset(10);
+    expect_streaming("gain after core reset", 40);
+    adc_edges(1024 * 3);
+    if (windows_checked < 40) fail($sformatf("only %0d windows checked", windows_checked));
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "stream";
+    configure();
+    cfg_previous = cfg;
+    reset_model();
+    gain_tracked = '0;
+    expected_gain_word = '0;
+
+    power_up();
+    case (scenario)
+      "stream": run_stream();
+      "ratios": run_ratios();
+      "resets": run_resets();
+      "clock_stop": run_clock_stop();
+      "enable": run_enable();
+      "agc": run_agc();
+      "carry": run_carry();
+      "all": begin
+        run_carry();
+        run_stream();
+        run_resets();
+        run_clock_stop();
+        run_enable();
+        run_agc();
+        run_ratios();
+      end
+      default: $fatal(1, "FAIL tb_ingest: unknown scenario %s", scenario);
+    endcase
+    expect_streaming("end", 8);
+    core_cycles(16);
+    if (publications.size() != 0) fail("completed windows left unpublished");
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_ingest %s: %0d errors, %0d samples, %0d restarts, %0d windows", scenario,
+             errors, samples_checked, restarts_seen, windows_checked);
+    end
+    $display(
+        "PASS tb_ingest %s: %0d samples, %0d restarts, %0d windows, %0d clock losses, restart up to %0d ADC periods, gain port up to %0d edges",
+        scenario, samples_checked, restarts_seen, windows_checked, clock_lost_seen, latency_max,
+        gain_latency_max);
+    $finish;
+  end
+
+endmodule

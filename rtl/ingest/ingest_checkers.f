@@ -1,0 +1,2 @@
+rtl/ingest/kg_ingest_checker.sv
+rtl/ingest/kg_ingest_binds.sv

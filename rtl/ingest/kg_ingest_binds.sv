@@ -1,0 +1,40 @@
+// ============================================================================
+// kg_ingest_binds.sv : binds the sample ingest checker
+// ============================================================================
+
+bind kg_ingest kg_ingest_checker checker_inst (
+    .adc_clk             (adc_clk),
+    .adc_rst_n           (adc_rst_n),
+    .core_clk            (core_clk),
+    .core_rst_n          (core_rst_n),
+    .raw_valid           (raw.valid),
+    .raw_first           (raw.first),
+    .raw_count           (raw.count),
+    .restart             (timebase.restart),
+    .open                (timebase.open),
+    .first_count         (timebase.first_count),
+    .latest_count        (timebase.count),
+    .core_request        (core_request),
+    .core_ack            (core_ack),
+    .fifo_rd_valid       (fifo_rd_valid),
+    .fifo_rd_ready       (fifo_rd_ready),
+    .word_dst_valid      (word_dst_valid),
+    .adc_request         (adc_request),
+    .adc_ack             (adc_ack),
+    .fifo_wr_valid       (fifo_wr_valid),
+    .fifo_wr_ready       (fifo_wr_ready),
+    .fifo_wr_first       (fifo_wr_first),
+    .word_src_valid      (word_src_valid),
+    .word_src_ready      (word_src_ready),
+    .agc_l1_gain         (agc_l1_gain),
+    .agc_l5_gain         (agc_l5_gain),
+    .adc_count_valid     (adc_count_valid),
+    .status_open         (status.open),
+    .status_clock_lost   (status.clock_lost),
+    .status_first_count  (status.first_count),
+    .status_latest_count (status.latest_count),
+    .histogram_sequence  (status.histogram_sequence),
+    .event_restart       (event_pulse.restart),
+    .event_clock_lost    (event_pulse.clock_lost),
+    .event_histogram_done(event_pulse.histogram_done)
+);
