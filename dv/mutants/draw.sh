@@ -100,6 +100,7 @@ candidates() {
       if (trimmed ~ /^(module|endmodule|input|output|inout|logic|wire|reg|bit|byte|int|integer|genvar|parameter|localparam|typedef|import|export|function|endfunction|task|endtask|generate|endgenerate|interface|endinterface|modport|package|endpackage|struct|enum|assert|assume|cover|property|endproperty|sequence|endsequence|default|endcase|else|begin|end)([^A-Za-z0-9_]|$)/) next
       if (trimmed ~ /^[`.)($]/) next
       if (trimmed ~ /^[A-Za-z_][A-Za-z0-9_]*_t[ \t]/) next
+      if (trimmed ~ /^[A-Z][A-Z0-9_]*[ \t]*=[^=].*,?$/) next
       if (!mutable(trimmed)) next
 
       class = "data"
