@@ -327,24 +327,29 @@ At a restart the core side:
 
 ``SAMPLE_STATUS.RESTART_COUNT`` then holds ``C0``. While
 ``SAMPLE_CTRL.ENABLE`` is clear, samples are discarded and the timebase is
-closed.
+closed. With both clocks running, the timebase opens within 16 ADC clock
+periods of the later of the reset release and the setting of ``ENABLE``.
 
 3.4 Clock loss and ADC monitors
 -------------------------------
 
-The clock-stop watchdog counts core cycles since the last sample. When the
-count reaches ``SAMPLE_CTRL2.STOP_TIMEOUT`` (default 1,000 cycles), ``SAMPLE_STATUS.CLOCK_LOST``
-is set and ``INT_STATUS.CLOCK_LOST`` is raised. When samples arrive again,
-``CLOCK_LOST`` clears, the receiver count continues from where it stopped and
-no restart takes place. Channels keep running and simply wait for samples.
+The clock-stop watchdog runs while ``SAMPLE_CTRL.ENABLE`` is set, open or
+not, and counts core cycles since the last sample (or since ``ENABLE`` was
+set). ``SAMPLE_STATUS.CLOCK_LOST`` is set, and ``INT_STATUS.CLOCK_LOST``
+raised, between ``STOP_TIMEOUT`` and ``STOP_TIMEOUT + 4`` core cycles after
+that (``SAMPLE_TIMEOUT`` register, default 1,000 cycles). When samples arrive
+again, or ``ENABLE`` is cleared, ``CLOCK_LOST`` clears. The receiver count
+continues from where it stopped and no restart takes place. Channels keep
+running and simply wait for samples.
 
 Each of the three converters (L1 I, L1 Q, L5) has a histogram of its 16 codes
 over a window of ``2^HIST_LOG2`` samples (``HIST_LOG2`` from 10 to 24,
 values outside are clamped). Windows start at receiver counts that are
 multiples of the window length, and a window that began before the restart
-count is not reported. At the end of a window the 48 bin counts are copied to
-the ``HIST`` registers, ``HIST_SEQUENCE`` increments and
-``INT_STATUS.HISTOGRAM`` is raised. A read of the histogram registers during
+count is not reported. Within 8 core cycles of the last sample of a window, the 48 bin counts are
+copied to the ``HIST`` registers, ``HIST_SEQUENCE`` increments and
+``INT_STATUS.HISTOGRAM`` is raised. A change of ``HIST_LOG2`` while the
+timebase is open drops the window in progress. A read of the histogram registers during
 an update can return bins of two windows; firmware compares ``HIST_SEQUENCE``
 before and after.
 
@@ -363,7 +368,8 @@ samples counted (``2^HIST_LOG2``, twice that for L1). Then:
   not above 255,
 * else the gain is unchanged.
 
-In manual mode the word is ``AGC_MANUAL``. A new gain word reaches the
+In manual mode the word is ``AGC_MANUAL`` and the loop value holds.
+``AGC_GAIN`` follows the word within 16 core cycles. A new gain word reaches the
 ``agc_*_gain`` port within 16 ADC clock periods. The reset value of the gain
 words is 0 on the ports and 128 in the loop.
 

@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+-f rtl/ingest/ingest.f
+-f rtl/dfe/dfe.f
+-f rtl/mitig/mitig.f
+-f rtl/ring/ring.f
+-f rtl/regs/regs.f
+-f rtl/dma/dma.f
+rtl/top/kg_top.sv
