@@ -284,7 +284,9 @@ the effects in the following table.
 
 Note that the AXI4 manager can abandon a burst in the middle when the core is
 reset. The interconnect must accept that a manager under reset stops driving
-``wvalid``.
+``wvalid``, and it must return every response still owed before
+``core_rst_n`` is released, because the block cannot tell such a response
+from one to a new request.
 
 3 Sample path
 =============
@@ -1144,7 +1146,14 @@ firmware sets ``ENABLE`` again. The write pointer stays after the last record
 whose writes all had OKAY responses. A record in flight at the error is
 discarded as well.
 
-Setting ``ENABLE`` on a disabled ring leaves the pointers unchanged.
+``RING_DISCARDED`` counts every accepted record that did not land because of
+the error: the failed record, those in flight or queued, and those taken while
+the ring was disabled. Only a core reset clears it. The ring leaves the error
+state when firmware sets ``ENABLE`` again. It then waits until every write
+still owed a response has returned and carries on at its write pointer.
+``RING_STATUS.FULL`` is set when no record slot is free, counting records
+already accepted but not yet written. Setting ``ENABLE`` on a disabled ring
+leaves the pointers unchanged.
 Firmware moves the read pointer only while the ring is enabled or when it
 re-enables it, and writes pointers only as record-aligned values.
 

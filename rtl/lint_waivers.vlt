@@ -13,3 +13,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/kg_pkg.sv"
 // their settings are not read yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mitig/kg_mitig_notch.sv" -match "*Signal is not used: 'enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mitig/kg_mitig_notch.sv" -match "*Signal is not used: 'mu_shift'*"
+
+// Code-memory load port
+// The DMA only writes the code memory, so the read response of its port is
+// not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_rdata'*"

@@ -1,0 +1,2 @@
+rtl/dma/kg_dma_checker.sv
+rtl/dma/kg_dma_bind.sv
