@@ -301,7 +301,9 @@ Each ADC code ``c`` (0 to 15) is offset binary and stands for the odd level
 3.2 Receiver count
 ------------------
 
-The receiver count is a 64-bit count of ``adc_clk`` rising edges. The sample
+The ADC clock period must be at least six core clock periods (10.43 ns at
+575 MHz), because the front end takes at most one sample every six core
+cycles. The receiver count is a 64-bit count of ``adc_clk`` rising edges. The sample
 on the ADC inputs at the first rising edge after ``adc_rst_n`` is released
 has count 0, and the count goes up by one each edge. A stopped ADC clock
 stops the count, so the samples of one timebase are always contiguous.

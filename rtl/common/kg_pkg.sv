@@ -33,6 +33,7 @@ package kg_pkg;
   localparam int MIXER_W            = 13;
   localparam int TRIG_W             = 8;   // front-end sine and cosine words
   localparam int NCO_W              = 32;
+  localparam int RAW_SPACING_MIN    = 6;   // core cycles between raw samples
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [INDEX_W-1:0] index_t;

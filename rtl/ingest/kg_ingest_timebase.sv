@@ -179,13 +179,29 @@ module kg_ingest_timebase
 
   // The count is kept in halves with the next upper half ready in advance,
   // so a sample in every cycle needs only one 32-bit increment per half.
+  localparam int SPACING_W = $clog2(RAW_SPACING_MIN);
+
   logic [HALF_W-1:0] low_q;
   logic [HALF_W-1:0] high_q;
   logic [HALF_W-1:0] high_next_q;
   logic              low_ones_q;
   logic              pop;
 
-  assign pop        = (state_q == STATE_OPEN) && keep_open && fifo_valid;
+  // Pace the stream: a backlog left in the FIFO at opening would otherwise
+  // leave back to back, closer than the front end accepts.
+  logic [SPACING_W-1:0] spacing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spacing_q <= '0;
+    end else if (pop) begin
+      spacing_q <= SPACING_W'(RAW_SPACING_MIN - 1);
+    end else if (spacing_q != '0) begin
+      spacing_q <= spacing_q - 1'b1;
+    end
+  end
+
+  assign pop        = (state_q == STATE_OPEN) && keep_open && fifo_valid && (spacing_q == '0);
   assign fifo_ready = pop || (fifo_valid && (state_q == STATE_DRAIN || state_q == STATE_READY));
 
   always_ff @(posedge clk) begin

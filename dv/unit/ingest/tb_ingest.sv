@@ -1150,9 +1150,9 @@ module tb_ingest;
   task automatic run_ratios();
     int ranges[4][2] = '{
         '{ADC_NOMINAL_PS, ADC_NOMINAL_PS},
-        '{4500, 5500},
+        '{10600, 11000},
         '{25000, 35000},
-        '{4000, 30000}
+        '{10600, 30000}
     };
     foreach (ranges[index]) begin
       adc_range(ranges[index][0], ranges[index][1]);
@@ -1394,7 +1394,7 @@ module tb_ingest;
   endtask
 
   task automatic run_agc();
-    adc_range(4500, 5500);
+    adc_range(10600, 11000);
     window_middle();
     cfg.agc_step = 4'd15;
 
