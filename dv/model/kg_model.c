@@ -10,32 +10,32 @@
 #include <string.h>
 
 /* ==========================================================================
- * Helpers
+ * Constants and helpers
  * ========================================================================== */
 
-#define HB_TAPS      11
-#define HB_SHIFT     9
-#define HB_ROUND     256
+#define HB_TAPS       11
+#define HB_SHIFT      9
+#define HB_ROUND      256
 #define HB_STAGES_MAX 3
-#define DFE_MAX      8191
-#define DFE_MIN      (-8192)
+#define DFE_MAX       8191
+#define DFE_MIN       (-8192)
 
-#define TRIG_STEPS   64
-#define TRIG_AMPL    127.0
+#define TRIG_STEPS 64
+#define TRIG_AMPL  127.0
 
-#define WINDOW_LOG2  10
-#define WINDOW_SIZE  (1 << WINDOW_LOG2)
-#define REQ_SHIFT    13
-#define REQ_ROUND    4096
-#define REQ_MAX      7
-#define REQ_BIG      5
-#define SCALE_MAX    4095
+#define WINDOW_LOG2 10
+#define WINDOW_SIZE (1 << WINDOW_LOG2)
+#define REQ_SHIFT   13
+#define REQ_ROUND   4096
+#define REQ_MAX     7
+#define REQ_BIG     5
+#define SCALE_MAX   4095
 
-#define HIST_BINS    16
+#define HIST_BINS     16
 #define HIST_LOG2_MIN 10
 #define HIST_LOG2_MAX 24
-#define GAIN_RESET   128
-#define GAIN_MAX     255
+#define GAIN_RESET    128
+#define GAIN_MAX      255
 
 static const int64_t half_band[HB_TAPS] = {3, 0, -25, 0, 150, 256,
                                            150, 0, -25, 0, 3};

@@ -18,21 +18,21 @@ extern "C" {
  * Constants
  * ========================================================================== */
 
-#define KGM_BANDS          3
-#define KGM_BAND_L1        0
-#define KGM_BAND_G1        1
-#define KGM_BAND_L5        2
+#define KGM_BANDS   3
+#define KGM_BAND_L1 0
+#define KGM_BAND_G1 1
+#define KGM_BAND_L5 2
 
-#define KGM_CONVERTERS     3
-#define KGM_CONV_L1_I      0
-#define KGM_CONV_L1_Q      1
-#define KGM_CONV_L5        2
+#define KGM_CONVERTERS 3
+#define KGM_CONV_L1_I  0
+#define KGM_CONV_L1_Q  1
+#define KGM_CONV_L5    2
 
-#define KGM_PATHS          2
-#define KGM_PATH_L1        0
-#define KGM_PATH_L5        1
+#define KGM_PATHS   2
+#define KGM_PATH_L1 0
+#define KGM_PATH_L5 1
 
-#define KGM_ADC_RATE_HZ    81.84e6
+#define KGM_ADC_RATE_HZ 81.84e6
 
 /* ==========================================================================
  * Front end
@@ -126,23 +126,23 @@ int kgm_agc_gain(int path);
  * code c stands for 2c - 15) at the nominal gain word 128. */
 
 /* Modulations */
-#define KGM_MOD_BPSK       0
-#define KGM_MOD_BOC11      1
-#define KGM_MOD_CBOC       2
+#define KGM_MOD_BPSK  0
+#define KGM_MOD_BOC11 1
+#define KGM_MOD_CBOC  2
 
 /* Components of a satellite */
-#define KGM_COMP_DATA      0
-#define KGM_COMP_PILOT     1
+#define KGM_COMP_DATA  0
+#define KGM_COMP_PILOT 1
 
 /* Jammer kinds */
-#define KGM_JAM_CW         0
-#define KGM_JAM_PULSED_CW  1
+#define KGM_JAM_CW           0
+#define KGM_JAM_PULSED_CW    1
 #define KGM_JAM_PULSED_NOISE 2
 
-#define KGM_SATS_MAX       64
-#define KGM_JAMMERS_MAX    8
-#define KGM_CODE_MAX       16383
-#define KGM_SECONDARY_MAX  128
+#define KGM_SATS_MAX      64
+#define KGM_JAMMERS_MAX   8
+#define KGM_CODE_MAX      16383
+#define KGM_SECONDARY_MAX 128
 
 /* Drops every satellite and jammer, seeds the generator, time to 0, noise
  * sigma 3.0 levels on both paths, gain word 128 on both paths and a gain

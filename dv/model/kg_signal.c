@@ -13,22 +13,22 @@
  * Constants
  * ========================================================================== */
 
-#define TWO_PI         6.28318530717958647692
-#define GAIN_NOMINAL   128
-#define GAIN_MAX       255
-#define NOISE_DEFAULT  3.0
-#define LAW_DEFAULT    0.25
-#define CODE_DEFAULT   1023
-#define BIT_DEFAULT    20
-#define LFSR_MAX       14
-#define LFSR_MASK      0x3FFFu
-#define ADC_CODES      16
-#define ADC_MID        8
+#define TWO_PI        6.28318530717958647692
+#define GAIN_NOMINAL  128
+#define GAIN_MAX      255
+#define NOISE_DEFAULT 3.0
+#define LAW_DEFAULT   0.25
+#define CODE_DEFAULT  1023
+#define BIT_DEFAULT   20
+#define LFSR_MAX      14
+#define LFSR_MASK     0x3FFFu
+#define ADC_CODES     16
+#define ADC_MID       8
 
 /* CBOC(6,1,1/11) weights of the BOC(1,1) and BOC(6,1) subcarriers */
-#define CBOC_ALPHA     0.95346258924559231   /* sqrt(10/11) */
-#define CBOC_BETA      0.30151134457776363   /* sqrt(1/11) */
-#define HALF_POWER     0.70710678118654752   /* 1/sqrt(2) */
+#define CBOC_ALPHA 0.95346258924559231   /* sqrt(10/11) */
+#define CBOC_BETA  0.30151134457776363   /* sqrt(1/11) */
+#define HALF_POWER 0.70710678118654752   /* 1/sqrt(2) */
 
 /* ==========================================================================
  * Generator
