@@ -322,8 +322,8 @@ restart.
 
 At a restart the core side:
 
-* stops every channel with the stop reason TIMEBASE (section 5.7),
-* invalidates every ring block (section 3.7),
+* stops every channel with the stop reason TIMEBASE (section 4.1),
+* invalidates every ring block (section 3.8),
 * aborts a running acquisition job with the status TIMEBASE,
 * clears the front-end filter and mitigation state,
 * writes a timebase record to the measurement ring (section 7.6),
@@ -518,7 +518,7 @@ came at or after the restart, so a partial block at the restart is never
 complete. With ``B`` the newest complete block of a sub-band, the blocks
 from ``B - 6`` to ``B`` that completed in the current timebase are intact. Block ``B + 1`` is arriving into the slot that held block
 ``B - 7``. A channel whose next block is older than ``B - 6`` has lost
-samples and is stopped with the reason OVERRUN (section 5.7).
+samples and is stopped with the reason OVERRUN (section 4.11).
 
 4 Channels
 ==========

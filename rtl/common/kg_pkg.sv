@@ -28,7 +28,7 @@ package kg_pkg;
   localparam int COUNT_W            = 64;  // receiver sample count
   localparam int INDEX_W            = 64;  // sub-band sample index
   localparam int ADC_W              = 4;   // offset-binary ADC code
-  localparam int CODE_W             = 4;   // signed sub-band component, level 2s+1
+  localparam int CODE_W             = 4;   // signed sub-band component, -7 to +7
   localparam int DFE_W              = 14;  // front-end output component
   localparam int MIXER_W            = 13;
   localparam int TRIG_W             = 8;   // front-end sine and cosine words
