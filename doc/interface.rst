@@ -361,7 +361,9 @@ before and after.
 --------------------------
 
 There is one AGC gain word per RF path: L1 (using the I and Q histograms) and
-L5. In loop mode the word is updated at the end of each histogram window. Let
+L5. In loop mode the word is updated at the end of each reported histogram
+window, so a partial window after a restart changes nothing. Histograms and
+the loop run only while the timebase is open. Let
 ``o`` be the number of outer codes of the path in the window (codes 0 to 3
 and 12 to 15, counted over both converters for L1) and ``n`` the number of
 samples counted (``2^HIST_LOG2``, twice that for L1). Then:
@@ -465,7 +467,7 @@ registers.
 sample (0 after a restart), a sample is blanked when it exceeds or ``h > 0``,
 and the count is then set to ``BLANK_HOLD`` if the sample exceeds, else
 reduced by one, not below zero. A blanked sample becomes zero. With
-``BLANK_ENABLE`` clear nothing is blanked.
+``BLANK_ENABLE`` clear nothing is blanked and the hold count stays at zero.
 
 **Adaptive notches.** Not built yet. Each notch passes its input unchanged,
 and ``MIT_NOTCH_FREQ`` reads zero.
