@@ -12,7 +12,10 @@ interface kg_if_stage;
   logic [CHANNEL_W-1:0]     req_channel;
   logic [EPOCH_W-1:0]       req_epoch;
 
-  // Command stage write, after the request's status records were accepted
+  // Command stage write, after the request's status records were accepted.
+  // STAGE_NEXT and STAGE_APPLIED are answered with update.valid set and
+  // update.epoch the staged epoch even when no field is staged, so the engine
+  // marks that boundary used and the next epoch gets staged in turn.
   logic                     stage_valid;
   logic                     stage_ready;
   logic [CHANNEL_W-1:0]     stage_channel;

@@ -1,0 +1,2 @@
+rtl/cmdq/kg_cmdq_links.sv
+rtl/cmdq/kg_cmdq.sv

@@ -1,0 +1,355 @@
+// ============================================================================
+// kg_cmdq_checker.sv : assertions on the channel command queue
+// ============================================================================
+
+module kg_cmdq_checker
+  import kg_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     command_req_valid,
+    input logic     command_req_ready,
+    input command_t command_req_command,
+    input logic     command_rsp_valid,
+    input logic     command_rsp_refused,
+
+    input logic                           stage_req_valid,
+    input logic                           stage_req_ready,
+    input stage_request_e                 stage_req_kind,
+    input logic           [CHANNEL_W-1:0] stage_req_channel,
+    input logic           [  EPOCH_W-1:0] stage_req_epoch,
+    input logic                           stage_valid,
+    input logic                           stage_ready,
+    input logic           [CHANNEL_W-1:0] stage_channel,
+    input chan_update_t                   stage_update,
+    input logic                           start_valid,
+    input logic                           start_ready,
+    input logic           [CHANNEL_W-1:0] start_channel,
+    input logic           [  INDEX_W-1:0] start_sample,
+    input logic           [  EPOCH_W-1:0] start_epoch,
+    input logic                           start_done,
+
+    input logic                           records_valid,
+    input logic                           records_ready,
+    input logic [RECORD_BEATS*BEAT_W-1:0] records_data,
+
+    input logic [                     8:0] level,
+    input logic                            entry_take,
+    input logic [                     7:0] free_head,
+    input logic                            entry_release,
+    input logic [                     7:0] release_index,
+    input logic [$clog2(NUM_CHANNELS)-1:0] channel_q,
+    input logic [        NUM_CHANNELS-1:0] active_q,
+    input logic [        NUM_CHANNELS-1:0] busy_q,
+    input logic [        NUM_CHANNELS-1:0] nonempty_q,
+    input logic                            flag_write_q,
+    input logic                            start_push,
+    input logic                            start_fifo_ready,
+    input logic                            result_ready,
+    input logic                            emit_valid,
+    input logic                            emit_ready
+);
+
+  localparam int ENTRIES = CMD_QUEUE_DEPTH;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int ORDINAL_W = 16;
+  localparam int STARTS_OUTSTANDING = 4;
+
+  typedef logic [CHANNEL_ADDR_W-1:0] channel_index_t;
+
+  logic push_accept;
+  logic request_accept;
+  logic stage_accept;
+  logic start_accept;
+
+  assign push_accept    = command_req_valid && command_req_ready;
+  assign request_accept = stage_req_valid && stage_req_ready;
+  assign stage_accept   = stage_valid && stage_ready;
+  assign start_accept   = start_valid && start_ready;
+
+  // ==========================================================================
+  // Entry ownership
+  // ==========================================================================
+
+  // Every entry is free or owned by one channel. Within a channel, entries
+  // leave in the order they were taken.
+  logic           [     ENTRIES-1:0]                owned;
+  channel_index_t                                   owner          [ENTRIES];
+  logic           [   ORDINAL_W-1:0]                ordinal        [ENTRIES];
+  logic           [NUM_CHANNELS-1:0][ORDINAL_W-1:0] taken_count;
+  logic           [NUM_CHANNELS-1:0][ORDINAL_W-1:0] released_count;
+  logic           [       ENTRY_W:0]                free_entries;
+  logic           [       ENTRY_W:0]                owned_total;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned          <= '0;
+      taken_count    <= '0;
+      released_count <= '0;
+      free_entries   <= (ENTRY_W + 1)'(ENTRIES);
+    end else begin
+      if (entry_take) begin
+        owned[free_head]       <= 1'b1;
+        owner[free_head]       <= channel_q;
+        ordinal[free_head]     <= taken_count[channel_q];
+        taken_count[channel_q] <= taken_count[channel_q] + 1'b1;
+      end
+      if (entry_release) begin
+        owned[release_index]      <= 1'b0;
+        released_count[channel_q] <= released_count[channel_q] + 1'b1;
+      end
+      if (entry_take && !entry_release) begin
+        free_entries <= free_entries - 1'b1;
+      end else if (entry_release && !entry_take) begin
+        free_entries <= free_entries + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    owned_total = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      owned_total += (ENTRY_W + 1)'(taken_count[channel] - released_count[channel]);
+    end
+  end
+
+  a_entries_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_entries + owned_total == (ENTRY_W + 1)'(ENTRIES) && level == owned_total);
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> !owned[free_head]);
+
+  a_free_head_free :
+  assert property (@(posedge clk) disable iff (!rst_n) level != 9'(ENTRIES) |-> !owned[free_head]);
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_release |-> owned[release_index] && owner[release_index] == channel_q);
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_release |-> ordinal[release_index] == released_count[channel_q]);
+
+  a_take_or_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(entry_take && entry_release));
+
+  a_empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !nonempty_q[channel_q] && !flag_write_q
+      |-> taken_count[channel_q] == released_count[channel_q]);
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_q[channel_q] && !flag_write_q
+      |-> taken_count[channel_q] == released_count[channel_q]);
+
+  // ==========================================================================
+  // Push and response
+  // ==========================================================================
+
+  logic pushes_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushes_open <= 1'b0;
+    end else if (push_accept && !command_rsp_valid) begin
+      pushes_open <= 1'b1;
+    end else if (command_rsp_valid && !push_accept) begin
+      pushes_open <= 1'b0;
+    end
+  end
+
+  a_response_once :
+  assert property (@(posedge clk) disable iff (!rst_n) command_rsp_valid |-> pushes_open);
+
+  a_push_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> !pushes_open);
+
+  a_refused_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_rsp_valid && command_rsp_refused |-> level == 9'(ENTRIES));
+
+  a_push_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_req_valid && !command_req_ready
+      |=> command_req_valid && $stable(
+      command_req_command
+  ));
+
+  // ==========================================================================
+  // Stage requests
+  // ==========================================================================
+
+  logic                           request_open;
+  stage_request_e                 open_kind;
+  logic           [CHANNEL_W-1:0] open_channel;
+  logic           [  EPOCH_W-1:0] open_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_open <= 1'b0;
+    end else begin
+      if (request_accept) begin
+        request_open <= 1'b1;
+        open_kind    <= stage_req_kind;
+        open_channel <= stage_req_channel;
+        open_epoch   <= stage_req_epoch;
+      end else if (stage_accept) begin
+        request_open <= 1'b0;
+      end
+    end
+  end
+
+  a_one_request_open :
+  assert property (@(posedge clk) disable iff (!rst_n) request_accept |-> !request_open);
+
+  a_stage_answers_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> request_open && stage_channel == open_channel);
+
+  a_stage_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && stage_update.valid
+      |-> (open_kind == STAGE_NEXT && stage_update.epoch == open_epoch)
+          || (open_kind == STAGE_APPLIED && stage_update.epoch == open_epoch + 1'b1));
+
+  a_stage_empty_on_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (open_kind == STAGE_FINAL || open_kind == STAGE_RETIRE)
+      |-> !stage_update.valid);
+
+  a_stage_after_records :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> !records_valid);
+
+  a_positioned_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> !stage_update.loop_valid && stage_update.slew_fraction == '0
+          && stage_update.slew_chip == '0 && stage_update.slew_period == '0
+          && !stage_update.slew_lengthened && stage_update.slew_pilot == '0
+          && stage_update.slew_data == '0);
+
+  // The scheduler asks only for channels it has started
+  a_request_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_accept |-> active_q[channel_index_t'(stage_req_channel)]);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_req_valid && !stage_req_ready
+      |=> stage_req_valid && $stable(
+      {stage_req_kind, stage_req_channel, stage_req_epoch}
+  ));
+
+  // ==========================================================================
+  // Starts
+  // ==========================================================================
+
+  logic [$clog2(STARTS_OUTSTANDING+1)-1:0] starts_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starts_open <= '0;
+    end else if (start_accept && !start_done) begin
+      starts_open <= starts_open + 1'b1;
+    end else if (start_done && !start_accept) begin
+      starts_open <= starts_open - 1'b1;
+    end
+  end
+
+  a_start_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_done |-> starts_open != '0 || start_accept);
+
+  a_starts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_open <= ($clog2(
+      STARTS_OUTSTANDING + 1
+  ))'(STARTS_OUTSTANDING));
+
+  a_start_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) start_push |-> start_fifo_ready);
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) start_done |-> result_ready);
+
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> busy_q[channel_index_t'(start_channel)]
+          && !active_q[channel_index_t'(start_channel)]);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records_valid && !records_ready |=> records_valid && $stable(
+      records_data
+  ));
+
+  a_stage_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && !stage_ready |=> stage_valid && $stable(
+      {stage_channel, stage_update}
+  ));
+
+  a_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready
+      |=> start_valid && $stable(
+      {start_channel, start_sample, start_epoch}
+  ));
+
+  a_record_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records_valid |-> records_data[3:0] == REC_COMMAND);
+
+  a_emit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ready |=> emit_valid);
+
+  // Quiet in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !records_valid && !stage_req_ready && !stage_valid && !start_valid
+          && !command_req_ready && !command_rsp_valid);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        records_valid,
+        stage_req_ready,
+        stage_valid,
+        start_valid,
+        command_req_ready,
+        command_rsp_valid,
+        level
+      }
+  ));
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) command_rsp_valid && command_rsp_refused);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) level == 9'(ENTRIES));
+
+  c_retire_with_entries :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stage_accept && open_kind == STAGE_RETIRE && $past(
+      entry_release
+  ));
+
+  c_record_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ready);
+
+  c_request_and_push :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_req_valid && command_req_valid);
+
+endmodule
