@@ -47,10 +47,7 @@ build_params = NUM_CHANNELS=$(call build_field,$(1),2) \
 BUILD_NAMES := $(foreach entry,$(BUILDS),$(word 1,$(subst :, ,$(entry))))
 
 # Unit tops linted on their own: module=list[+list..], after the common list
-LINT_UNIT_TOPS := \
-	kg_dfe=rtl/dfe/dfe.f \
-	kg_mitig=rtl/mitig/mitig.f \
-	kg_ring=rtl/ring/ring.f
+LINT_UNIT_TOPS :=
 
 unit_module = $(word 1,$(subst =, ,$(1)))
 unit_lists  = $(COMMON_LIST) $(subst +, ,$(word 2,$(subst =, ,$(1))))
@@ -87,7 +84,7 @@ lint-jobs: $(LINT_JOBS)
 	@echo "lint: passed"
 
 $(LINT_BUILD_JOBS): lint-build-%:
-	@if ! $(top_present); then $(call top_absent_note,lint $*); exit 0; fi; \
+	@if ! $(top_present); then $(call top_absent_note,lint $*); exit 1; fi; \
 	$(call check_lists,$(TOP_LIST)); \
 	echo "lint $(TOP) build $*: $(call build_params,$*)"; \
 	verilator --lint-only --quiet -Wall --top-module $(TOP) \
@@ -139,7 +136,7 @@ elab-jobs: $(ELAB_JOBS)
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
 
 elab-top:
-	@if ! $(top_present); then $(call top_absent_note,elab); exit 0; fi; \
+	@if ! $(top_present); then $(call top_absent_note,elab); exit 1; fi; \
 	$(call check_lists,$(TOP_LIST)); \
 	echo "elab $(TOP) build default"; \
 	$(call ELAB_CMD,$(TOP),$(TOP_LIST),$(call build_params,default),$(MACRO_MODULES),$(MACRO_DIR)) \

@@ -58,7 +58,9 @@ The block is built with the following parameters of ``kg_top``.
 -------------
 
 All ports are flat. Every input is sampled on the rising edge of its clock,
-and every output is driven from a flop of its clock domain.
+and every output is driven from a flop of its clock domain. The AXI4-Lite
+ready and valid outputs and the interrupt outputs are in addition gated by
+``core_rst_n``, so that no handshake completes in the first cycle of a reset.
 
 .. list-table::
    :header-rows: 1
@@ -1158,8 +1160,8 @@ still owed a response has returned and carries on at its write pointer.
 ``RING_STATUS.FULL`` is set when no record slot is free, counting records
 already accepted but not yet written. Setting ``ENABLE`` on a disabled ring
 leaves the pointers unchanged.
-Firmware moves the read pointer only while the ring is enabled or when it
-re-enables it, and writes pointers only as record-aligned values.
+Firmware writes the read pointer at any time, as a record-aligned value, to
+free the records it has consumed.
 
 7.2 Interrupt coalescing
 ------------------------
@@ -1619,9 +1621,9 @@ returns SLVERR. A channel counts as active from the acceptance of its START.
 8.7 Loop bandwidth table
 ------------------------
 
-``BW_SELECT`` (0x0600, RW) selects entry [3:0] and word [7:4], and
+``BW_SELECT`` (0x0600, RW) selects entry [3:0] and word [6:4], and
 ``BW_DATA`` (0x0604, RW) reads or writes it, after which the word
-increments. Each of the 16 entries has eight words of loop coefficients and
+increments, wrapping within the entry. Each of the 16 entries has eight words of loop coefficients and
 C/N0 switching thresholds, whose format is given with the loop engine.
 
 8.8 Acquisition
@@ -1808,7 +1810,7 @@ Ring ``r`` has the registers in the following table at ``0x0900 + 0x40 r``.
      - 0
      - [23:0] cycles, 0 for none
 
-Base, size and read pointer are written while the ring is disabled. The
+Base and size are written while the ring is disabled. The
 transfer registers for code-memory and snapshot loads are listed in the
 following table.
 

@@ -5,4 +5,5 @@
 -f rtl/ring/ring.f
 -f rtl/regs/regs.f
 -f rtl/dma/dma.f
+-f rtl/cmdq/cmdq.f
 rtl/top/kg_top.sv

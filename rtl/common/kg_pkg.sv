@@ -205,7 +205,7 @@ package kg_pkg;
     STATUS_LATE         = 4'd4,
     STATUS_STOPPED      = 4'd5,  // channel stopped with the command queued
     STATUS_NOT_IDLE     = 4'd6,  // start on a channel that is not idle
-    STATUS_QUEUE_FULL   = 4'd7
+    STATUS_QUEUE_FULL   = 4'd7   // refused push, never in a record
   } command_status_e;
 
   // Four 32-bit words, written to CMD_WORD0..CMD_WORD3, pushed by the write to CMD_WORD3
@@ -229,7 +229,7 @@ package kg_pkg;
     STOP_COMMAND  = 3'd1,
     STOP_OVERRUN  = 3'd2,
     STOP_TIMEBASE = 3'd3,
-    STOP_CORE     = 3'd4
+    STOP_CONFIG   = 3'd5
   } stop_reason_e;
 
   // ==========================================================================
@@ -262,27 +262,12 @@ package kg_pkg;
 
   localparam int RINGS              = 4;
 
-  // Dump record: four beats. Beat 0 header, beats 1 to 3 the accumulators.
-  typedef struct packed {
-    logic [15:0]          flags;         // [127:112]
-    logic [31:0]          sample_count;  // [111:80]
-    logic [EPOCH_W-1:0]   epoch;         // [79:48]
-    logic [15:0]          reserved;      // [47:32]
-    logic [7:0]           serial;        // [31:24]
-    logic [7:0]           length;        // [23:16] beats
-    logic                 reserved_bit;  // [15]
-    logic [CHANNEL_W-1:0] channel;       // [14:8]
-    logic [3:0]           band;          // [7:4]
-    record_e              kind;          // [3:0]
-  } dump_header_t;
-
-  // Dump flags
+  // Dump flag bits, record bits [23:16]
   localparam int FLAG_FIRST         = 0;   // first epoch after start
   localparam int FLAG_SLEW          = 1;   // epoch started with a slew
   localparam int FLAG_RATE          = 2;   // epoch started with a rate change
   localparam int FLAG_BLANKED       = 3;   // blanking during the epoch
-  localparam int FLAG_SATURATED     = 4;   // an accumulator saturated
-  localparam int FLAG_LOCK          = 5;   // loop lock indicator
+  localparam int FLAG_PHASE_LOCK    = 5;   // loop phase lock
   localparam int FLAG_FINAL         = 6;   // last dump before a stop
 
   // ==========================================================================

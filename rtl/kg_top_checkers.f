@@ -1,0 +1,8 @@
+-f rtl/common/checkers/checkers.f
+-f rtl/ingest/ingest_checkers.f
+-f rtl/dfe/dfe_checkers.f
+-f rtl/mitig/mitig_checkers.f
+-f rtl/ring/ring_checkers.f
+-f rtl/regs/regs_checkers.f
+-f rtl/dma/dma_checkers.f
+-f rtl/cmdq/cmdq_checkers.f

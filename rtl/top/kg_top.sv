@@ -1,0 +1,447 @@
+// ============================================================================
+// kg_top.sv : GNSS baseband subsystem top level
+// ============================================================================
+
+module kg_top
+  import kg_pkg::*;
+#(
+    parameter int NUM_CHANNELS   = DEFAULT_CHANNELS,
+    parameter int NUM_ENGINES    = DEFAULT_ENGINES,
+    parameter int NUM_LANES      = DEFAULT_LANES,
+    parameter int FFT_MAX_POINTS = DEFAULT_FFT_POINTS
+) (
+    // Clocks and resets
+    input  logic                   adc_clk,
+    input  logic                   adc_rst_n,
+    input  logic                   core_clk,
+    input  logic                   core_rst_n,
+
+    // ADC inputs and AGC
+    input  logic [ADC_W-1:0]       adc_l1_i,
+    input  logic [ADC_W-1:0]       adc_l1_q,
+    input  logic [ADC_W-1:0]       adc_l5,
+    output logic [GAIN_W-1:0]      agc_l1_gain,
+    output logic [GAIN_W-1:0]      agc_l5_gain,
+
+    // Time
+    input  logic                   event_in,
+    output logic                   pps_out,
+    output logic [31:0]            pps_qerr,
+    output logic                   pps_qerr_valid,
+
+    // AXI4-Lite subordinate
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [2:0]             s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [31:0]            s_axil_wdata,
+    input  logic [3:0]             s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [1:0]             s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [2:0]             s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [31:0]            s_axil_rdata,
+    output logic [1:0]             s_axil_rresp,
+
+    // AXI4 manager
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [AXI_ID_W-1:0]    m_axi_awid,
+    output logic [AXI_ADDR_W-1:0]  m_axi_awaddr,
+    output logic [7:0]             m_axi_awlen,
+    output logic [2:0]             m_axi_awsize,
+    output logic [1:0]             m_axi_awburst,
+    output logic                   m_axi_awlock,
+    output logic [3:0]             m_axi_awcache,
+    output logic [2:0]             m_axi_awprot,
+    output logic [3:0]             m_axi_awqos,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    output logic [BEAT_W-1:0]      m_axi_wdata,
+    output logic [BEAT_BYTES-1:0]  m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    input  logic [AXI_ID_W-1:0]    m_axi_bid,
+    input  logic [1:0]             m_axi_bresp,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    output logic [AXI_ID_W-1:0]    m_axi_arid,
+    output logic [AXI_ADDR_W-1:0]  m_axi_araddr,
+    output logic [7:0]             m_axi_arlen,
+    output logic [2:0]             m_axi_arsize,
+    output logic [1:0]             m_axi_arburst,
+    output logic                   m_axi_arlock,
+    output logic [3:0]             m_axi_arcache,
+    output logic [2:0]             m_axi_arprot,
+    output logic [3:0]             m_axi_arqos,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+    input  logic [AXI_ID_W-1:0]    m_axi_rid,
+    input  logic [BEAT_W-1:0]      m_axi_rdata,
+    input  logic [1:0]             m_axi_rresp,
+    input  logic                   m_axi_rlast,
+
+    // Interrupts
+    output logic                   irq_ring,
+    output logic                   irq_acq,
+    output logic                   irq_time,
+    output logic                   irq_error
+);
+
+  // ==========================================================================
+  // Unit connections
+  // ==========================================================================
+
+  kg_if_raw_sample raw_sample ();
+  kg_if_timebase timebase ();
+  kg_if_band_sample #(.WIDTH(DFE_W)) dfe_l1 ();
+  kg_if_band_sample #(.WIDTH(DFE_W)) dfe_g1 ();
+  kg_if_band_sample #(.WIDTH(DFE_W)) dfe_l5 ();
+  kg_if_band_sample #(.WIDTH(CODE_W)) band_l1 ();
+  kg_if_band_sample #(.WIDTH(CODE_W)) band_g1 ();
+  kg_if_band_sample #(.WIDTH(CODE_W)) band_l5 ();
+  kg_if_ring_status ring_status ();
+  kg_if_ring_read engine_read[NUM_ENGINES] ();
+  kg_if_ring_read acq_read ();
+  kg_if_axil #(.ADDR_W(AXIL_ADDR_W)) axil ();
+  kg_if_axi #(.ID_W(AXI_ID_W), .ADDR_W(AXI_ADDR_W), .DATA_W(BEAT_W)) axi ();
+  kg_if_command command ();
+  kg_if_window #(.SELECT_W(CHANNEL_W), .WORD_W(6)) channel_window ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) dump_records ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) measure_records ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) acq_records ();
+  kg_if_record #(.BEATS(SNAPSHOT_BEATS)) snapshot_records ();
+  kg_if_codemem codemem_load ();
+
+  ingest_cfg_t                    ingest_cfg;
+  ingest_status_t                 ingest_status;
+  ingest_event_t                  ingest_event;
+  dfe_cfg_t                       dfe_cfg;
+  mitig_cfg_t                     mitig_cfg;
+  mitig_status_t                  mitig_status;
+  logic [BANDS-1:0]               mitig_window_done;
+  sched_status_t                  sched_status;
+  logic                           engine_clear;
+  logic                           overrun_event;
+  ring_cfg_t     [RINGS-1:0]      ring_cfg;
+  ring_status_t  [RINGS-1:0]      ring_state;
+  logic          [RINGS-1:0]      ring_progress;
+  logic          [RINGS-1:0]      ring_error;
+  logic          [RINGS-1:0]      ring_irq_clear;
+  load_cfg_t                      load_cfg;
+  logic                           load_start;
+  logic                           load_busy;
+  logic                           load_error;
+  logic                           snapshot_load_valid;
+  logic                           snapshot_load_ready;
+  logic [12:0]                    snapshot_load_word;
+  logic [BEAT_W-1:0]              snapshot_load_data;
+  acq_cfg_t                       acq_cfg;
+  logic                           acq_start;
+  logic                           acq_abort;
+  time_cfg_t                      time_cfg;
+  time_command_t                  time_command;
+  logic [COUNT_W-1:0]             adc_count;
+  logic                           adc_count_valid;
+  logic [15:0][7:0][31:0]         bandwidth_table;
+  logic [63:0][31:0]              doppler_list;
+
+  // ==========================================================================
+  // Sample path
+  // ==========================================================================
+
+  kg_ingest u_ingest (
+      .adc_clk        (adc_clk),
+      .adc_rst_n      (adc_rst_n),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .adc_l1_i       (adc_l1_i),
+      .adc_l1_q       (adc_l1_q),
+      .adc_l5         (adc_l5),
+      .agc_l1_gain    (agc_l1_gain),
+      .agc_l5_gain    (agc_l5_gain),
+      .adc_count      (adc_count),
+      .adc_count_valid(adc_count_valid),
+      .cfg            (ingest_cfg),
+      .status         (ingest_status),
+      .event_pulse    (ingest_event),
+      .raw            (raw_sample),
+      .timebase       (timebase)
+  );
+
+  kg_dfe u_dfe (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .cfg     (dfe_cfg),
+      .timebase(timebase),
+      .raw     (raw_sample),
+      .l1_out  (dfe_l1),
+      .g1_out  (dfe_g1),
+      .l5_out  (dfe_l5)
+  );
+
+  kg_mitig u_mitig (
+      .clk        (core_clk),
+      .rst_n      (core_rst_n),
+      .cfg        (mitig_cfg),
+      .status     (mitig_status),
+      .window_done(mitig_window_done),
+      .timebase   (timebase),
+      .l1_in      (dfe_l1),
+      .g1_in      (dfe_g1),
+      .l5_in      (dfe_l5),
+      .l1_out     (band_l1),
+      .g1_out     (band_g1),
+      .l5_out     (band_l5)
+  );
+
+  kg_ring #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_ring (
+      .clk        (core_clk),
+      .rst_n      (core_rst_n),
+      .timebase   (timebase),
+      .l1_in      (band_l1),
+      .g1_in      (band_g1),
+      .l5_in      (band_l5),
+      .status     (ring_status),
+      .engine_port(engine_read),
+      .acq_port   (acq_read)
+  );
+
+  // ==========================================================================
+  // Registers and DMA
+  // ==========================================================================
+
+  kg_regs #(
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .NUM_ENGINES   (NUM_ENGINES),
+      .NUM_LANES     (NUM_LANES),
+      .FFT_MAX_POINTS(FFT_MAX_POINTS)
+  ) u_regs (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .axil            (axil),
+      .ingest_cfg      (ingest_cfg),
+      .ingest_status   (ingest_status),
+      .ingest_event    (ingest_event),
+      .dfe_cfg         (dfe_cfg),
+      .mitig_cfg       (mitig_cfg),
+      .mitig_status    (mitig_status),
+      .ring_status     (ring_status),
+      .sched_status    (sched_status),
+      .engine_clear    (engine_clear),
+      .overrun_event   (overrun_event),
+      .command         (command),
+      .channel_window  (channel_window),
+      .bandwidth_table (bandwidth_table),
+      .doppler_list    (doppler_list),
+      .ring_cfg        (ring_cfg),
+      .ring_status_in  (ring_state),
+      .ring_progress   (ring_progress),
+      .ring_error      (ring_error),
+      .ring_irq_clear  (ring_irq_clear),
+      .load_cfg        (load_cfg),
+      .load_start      (load_start),
+      .load_busy       (load_busy),
+      .load_error      (load_error),
+      .acq_cfg         (acq_cfg),
+      .acq_start       (acq_start),
+      .acq_abort       (acq_abort),
+      .acq_busy        (1'b0),
+      .acq_job         (8'd0),
+      .acq_done        (1'b0),
+      .time_cfg        (time_cfg),
+      .time_command    (time_command),
+      .time_status     ('0),
+      .tic_done        (1'b0),
+      .event_tag       (1'b0),
+      .pps_edge        (1'b0),
+      .irq_ring        (irq_ring),
+      .irq_acq         (irq_acq),
+      .irq_time        (irq_time),
+      .irq_error       (irq_error)
+  );
+
+  kg_dma u_dma (
+      .clk                (core_clk),
+      .rst_n              (core_rst_n),
+      .axi                (axi),
+      .dump_records       (dump_records),
+      .measure_records    (measure_records),
+      .acq_records        (acq_records),
+      .snapshot_records   (snapshot_records),
+      .ring_cfg           (ring_cfg),
+      .ring_status        (ring_state),
+      .ring_progress      (ring_progress),
+      .ring_error         (ring_error),
+      .ring_irq_clear     (ring_irq_clear),
+      .load_cfg           (load_cfg),
+      .load_start         (load_start),
+      .load_busy          (load_busy),
+      .load_error         (load_error),
+      .codemem_load       (codemem_load),
+      .snapshot_load_valid(snapshot_load_valid),
+      .snapshot_load_ready(snapshot_load_ready),
+      .snapshot_load_word (snapshot_load_word),
+      .snapshot_load_data (snapshot_load_data)
+  );
+
+  // ==========================================================================
+  // Command queue
+  // ==========================================================================
+
+  kg_if_stage stage ();
+  logic [8:0]  command_level;
+  logic [31:0] command_refused;
+
+  kg_cmdq #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_cmdq (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .timebase    (timebase),
+      .command     (command),
+      .stage       (stage),
+      .records     (dump_records),
+      .channel_band('0),
+      .level       (command_level),
+      .refused     (command_refused)
+  );
+
+  // ==========================================================================
+  // Units not built yet
+  // ==========================================================================
+
+  // The scheduler, engines, loop, acquisition and time are absent. A START
+  // waits at the head of its channel's list, the channel window answers with
+  // an error, and the other record streams stay idle.
+  logic window_pending;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      window_pending <= 1'b0;
+    end else begin
+      window_pending <= channel_window.req_valid && channel_window.req_ready;
+    end
+  end
+
+  assign stage.req_valid            = 1'b0;
+  assign stage.req_kind             = STAGE_NEXT;
+  assign stage.req_channel          = '0;
+  assign stage.req_epoch            = '0;
+  assign stage.stage_ready          = 1'b1;
+  assign stage.start_ready          = 1'b0;
+  assign stage.start_done           = 1'b0;
+  assign stage.start_ok             = 1'b0;
+
+  assign channel_window.req_ready   = !window_pending;
+  assign channel_window.rsp_valid   = window_pending;
+  assign channel_window.rsp_rdata   = '0;
+  assign channel_window.rsp_error   = 1'b1;
+
+  always_comb begin
+    sched_status                 = '0;
+    sched_status.command_level   = command_level;
+    sched_status.command_refused = command_refused;
+  end
+
+  assign overrun_event              = 1'b0;
+
+  assign measure_records.valid      = 1'b0;
+  assign measure_records.data       = '0;
+  assign acq_records.valid          = 1'b0;
+  assign acq_records.data           = '0;
+  assign snapshot_records.valid     = 1'b0;
+  assign snapshot_records.data      = '0;
+
+  assign codemem_load.req_ready     = 1'b1;
+  assign codemem_load.rsp_valid     = 1'b0;
+  assign codemem_load.rsp_rdata     = '0;
+  assign snapshot_load_ready        = 1'b1;
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_idle
+    assign engine_read[engine].req_valid = 1'b0;
+    assign engine_read[engine].req_band  = '0;
+    assign engine_read[engine].req_word  = '0;
+  end
+
+  assign acq_read.req_valid         = 1'b0;
+  assign acq_read.req_band          = '0;
+  assign acq_read.req_word          = '0;
+
+  assign pps_out                    = 1'b0;
+  assign pps_qerr                   = '0;
+  assign pps_qerr_valid             = 1'b0;
+
+  // ==========================================================================
+  // Flat ports
+  // ==========================================================================
+
+  assign axil.awvalid               = s_axil_awvalid;
+  assign s_axil_awready             = axil.awready;
+  assign axil.awaddr                = s_axil_awaddr;
+  assign axil.awprot                = s_axil_awprot;
+  assign axil.wvalid                = s_axil_wvalid;
+  assign s_axil_wready              = axil.wready;
+  assign axil.wdata                 = s_axil_wdata;
+  assign axil.wstrb                 = s_axil_wstrb;
+  assign s_axil_bvalid              = axil.bvalid;
+  assign axil.bready                = s_axil_bready;
+  assign s_axil_bresp               = axil.bresp;
+  assign axil.arvalid               = s_axil_arvalid;
+  assign s_axil_arready             = axil.arready;
+  assign axil.araddr                = s_axil_araddr;
+  assign axil.arprot                = s_axil_arprot;
+  assign s_axil_rvalid              = axil.rvalid;
+  assign axil.rready                = s_axil_rready;
+  assign s_axil_rdata               = axil.rdata;
+  assign s_axil_rresp               = axil.rresp;
+
+  assign m_axi_awvalid              = axi.awvalid;
+  assign axi.awready                = m_axi_awready;
+  assign m_axi_awid                 = axi.awid;
+  assign m_axi_awaddr               = axi.awaddr;
+  assign m_axi_awlen                = axi.awlen;
+  assign m_axi_awsize               = axi.awsize;
+  assign m_axi_awburst              = axi.awburst;
+  assign m_axi_awlock               = axi.awlock;
+  assign m_axi_awcache              = axi.awcache;
+  assign m_axi_awprot               = axi.awprot;
+  assign m_axi_awqos                = axi.awqos;
+  assign m_axi_wvalid               = axi.wvalid;
+  assign axi.wready                 = m_axi_wready;
+  assign m_axi_wdata                = axi.wdata;
+  assign m_axi_wstrb                = axi.wstrb;
+  assign m_axi_wlast                = axi.wlast;
+  assign axi.bvalid                 = m_axi_bvalid;
+  assign m_axi_bready               = axi.bready;
+  assign axi.bid                    = m_axi_bid;
+  assign axi.bresp                  = m_axi_bresp;
+  assign m_axi_arvalid              = axi.arvalid;
+  assign axi.arready                = m_axi_arready;
+  assign m_axi_arid                 = axi.arid;
+  assign m_axi_araddr               = axi.araddr;
+  assign m_axi_arlen                = axi.arlen;
+  assign m_axi_arsize               = axi.arsize;
+  assign m_axi_arburst              = axi.arburst;
+  assign m_axi_arlock               = axi.arlock;
+  assign m_axi_arcache              = axi.arcache;
+  assign m_axi_arprot               = axi.arprot;
+  assign m_axi_arqos                = axi.arqos;
+  assign axi.rvalid                 = m_axi_rvalid;
+  assign m_axi_rready               = axi.rready;
+  assign axi.rid                    = m_axi_rid;
+  assign axi.rdata                  = m_axi_rdata;
+  assign axi.rresp                  = m_axi_rresp;
+  assign axi.rlast                  = m_axi_rlast;
+
+endmodule
