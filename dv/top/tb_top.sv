@@ -1,0 +1,466 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of kg_top
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_top;
+  import tb_top_pkg::*;
+  import kg_model_dpi::*;
+
+  parameter int NUM_CHANNELS = 128;
+  parameter int NUM_ENGINES = 2;
+  parameter int NUM_LANES = 8;
+  parameter int FFT_MAX_POINTS = 16384;
+
+  // ==========================================================================
+  // Clocks and resets
+  // ==========================================================================
+
+  logic core_clk = 1'b0;
+  logic adc_clk = 1'b0;
+  logic core_rst_n = 1'b0;
+  logic adc_rst_n = 1'b0;
+  bit   adc_clock_run = 1'b1;
+
+  localparam int CORE_HIGH_PS = CORE_PERIOD_PS / 2 + 1;
+  localparam int CORE_LOW_PS = CORE_PERIOD_PS - CORE_HIGH_PS;
+  localparam int ADC_HIGH_PS = ADC_PERIOD_PS / 2 + 1;
+  localparam int ADC_LOW_PS = ADC_PERIOD_PS - ADC_HIGH_PS;
+
+  initial begin
+    forever begin
+      #(CORE_LOW_PS) core_clk = 1'b1;
+      #(CORE_HIGH_PS) core_clk = 1'b0;
+    end
+  end
+
+  // The ADC clock starts at a seeded phase against the core clock.
+  initial begin
+    #($urandom_range(ADC_PERIOD_PS));
+    forever begin
+      #(ADC_LOW_PS) adc_clk = adc_clock_run;
+      #(ADC_HIGH_PS) adc_clk = 1'b0;
+    end
+  end
+
+  task automatic reset_core(input int unsigned cycles);
+    @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    repeat (cycles) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_adc(input int unsigned cycles);
+    @(posedge adc_clk);
+    adc_rst_n <= 1'b0;
+    repeat (cycles) @(posedge adc_clk);
+    adc_rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_core(input int unsigned cycles);
+    repeat (cycles) @(posedge core_clk);
+  endtask
+
+  task automatic wait_adc(input int unsigned cycles);
+    repeat (cycles) @(posedge adc_clk);
+  endtask
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic [            3:0] adc_l1_i;
+  logic [            3:0] adc_l1_q;
+  logic [            3:0] adc_l5;
+  logic [            7:0] agc_l1_gain;
+  logic [            7:0] agc_l5_gain;
+  logic                   event_in = 1'b0;
+  logic                   pps_out;
+  logic [           31:0] pps_qerr;
+  logic                   pps_qerr_valid;
+
+  logic                   s_axil_awvalid;
+  logic                   s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic [            2:0] s_axil_awprot;
+  logic                   s_axil_wvalid;
+  logic                   s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata;
+  logic [            3:0] s_axil_wstrb;
+  logic                   s_axil_bvalid;
+  logic                   s_axil_bready;
+  logic [            1:0] s_axil_bresp;
+  logic                   s_axil_arvalid;
+  logic                   s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic [            2:0] s_axil_arprot;
+  logic                   s_axil_rvalid;
+  logic                   s_axil_rready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [            1:0] s_axil_rresp;
+
+  logic                   m_axi_awvalid;
+  logic                   m_axi_awready;
+  logic [   AXI_ID_W-1:0] m_axi_awid;
+  logic [ AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [            7:0] m_axi_awlen;
+  logic [            2:0] m_axi_awsize;
+  logic [            1:0] m_axi_awburst;
+  logic                   m_axi_awlock;
+  logic [            3:0] m_axi_awcache;
+  logic [            2:0] m_axi_awprot;
+  logic [            3:0] m_axi_awqos;
+  logic                   m_axi_wvalid;
+  logic                   m_axi_wready;
+  logic [ AXI_DATA_W-1:0] m_axi_wdata;
+  logic [           15:0] m_axi_wstrb;
+  logic                   m_axi_wlast;
+  logic                   m_axi_bvalid;
+  logic                   m_axi_bready;
+  logic [   AXI_ID_W-1:0] m_axi_bid;
+  logic [            1:0] m_axi_bresp;
+  logic                   m_axi_arvalid;
+  logic                   m_axi_arready;
+  logic [   AXI_ID_W-1:0] m_axi_arid;
+  logic [ AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [            7:0] m_axi_arlen;
+  logic [            2:0] m_axi_arsize;
+  logic [            1:0] m_axi_arburst;
+  logic                   m_axi_arlock;
+  logic [            3:0] m_axi_arcache;
+  logic [            2:0] m_axi_arprot;
+  logic [            3:0] m_axi_arqos;
+  logic                   m_axi_rvalid;
+  logic                   m_axi_rready;
+  logic [   AXI_ID_W-1:0] m_axi_rid;
+  logic [ AXI_DATA_W-1:0] m_axi_rdata;
+  logic [            1:0] m_axi_rresp;
+  logic                   m_axi_rlast;
+
+  logic                   irq_ring;
+  logic                   irq_acq;
+  logic                   irq_time;
+  logic                   irq_error;
+
+  kg_top #(
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .NUM_ENGINES   (NUM_ENGINES),
+      .NUM_LANES     (NUM_LANES),
+      .FFT_MAX_POINTS(FFT_MAX_POINTS)
+  ) u_dut (
+      .adc_clk       (adc_clk),
+      .adc_rst_n     (adc_rst_n),
+      .core_clk      (core_clk),
+      .core_rst_n    (core_rst_n),
+      .adc_l1_i      (adc_l1_i),
+      .adc_l1_q      (adc_l1_q),
+      .adc_l5        (adc_l5),
+      .agc_l1_gain   (agc_l1_gain),
+      .agc_l5_gain   (agc_l5_gain),
+      .event_in      (event_in),
+      .pps_out       (pps_out),
+      .pps_qerr      (pps_qerr),
+      .pps_qerr_valid(pps_qerr_valid),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arqos   (m_axi_arqos),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .irq_ring      (irq_ring),
+      .irq_acq       (irq_acq),
+      .irq_time      (irq_time),
+      .irq_error     (irq_error)
+  );
+
+  // ==========================================================================
+  // Firmware, memory and ADC
+  // ==========================================================================
+
+  tb_axil_driver u_axil (
+      .clk    (core_clk),
+      .rst_n  (core_rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  tb_axil_checker u_axil_checker (
+      .clk    (core_clk),
+      .rst_n  (core_rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  tb_axi_memory u_memory (
+      .clk    (core_clk),
+      .rst_n  (core_rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
+  tb_axi_checker u_axi_checker (
+      .clk    (core_clk),
+      .rst_n  (core_rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awqos  (m_axi_awqos),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arqos  (m_axi_arqos),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rlast  (m_axi_rlast)
+  );
+
+  tb_adc_driver u_adc (
+      .clk        (adc_clk),
+      .agc_l1_gain(agc_l1_gain),
+      .agc_l5_gain(agc_l5_gain),
+      .adc_l1_i   (adc_l1_i),
+      .adc_l1_q   (adc_l1_q),
+      .adc_l5     (adc_l5)
+  );
+
+  tb_sample_monitor u_monitor (
+      .clk        (adc_clk),
+      .rst_n      (adc_rst_n),
+      .adc_l1_i   (adc_l1_i),
+      .adc_l1_q   (adc_l1_q),
+      .adc_l5     (adc_l5),
+      .agc_l1_gain(agc_l1_gain),
+      .agc_l5_gain(agc_l5_gain)
+  );
+
+  tb_watchdog u_watchdog (.clk(core_clk));
+
+  // ==========================================================================
+  // Port checks
+  // ==========================================================================
+
+  logic core_reset_seen;
+  logic adc_reset_seen;
+  logic core_out_of_reset;
+  logic adc_out_of_reset;
+
+  always_ff @(posedge core_clk) begin
+    core_reset_seen   <= !core_rst_n;
+    core_out_of_reset <= core_rst_n && (core_out_of_reset || core_reset_seen);
+  end
+
+  always_ff @(posedge adc_clk) begin
+    adc_reset_seen   <= !adc_rst_n;
+    adc_out_of_reset <= adc_rst_n && (adc_out_of_reset || adc_reset_seen);
+  end
+
+  assert property (@(posedge core_clk) !core_rst_n && core_reset_seen |->
+    !irq_ring && !irq_acq && !irq_time && !irq_error)
+  else $error("interrupt output high during core reset");
+
+  assert property (@(posedge adc_clk) !adc_rst_n && adc_reset_seen |->
+    agc_l1_gain == 8'd0 && agc_l5_gain == 8'd0 && !pps_out && !pps_qerr_valid)
+  else $error("AGC word or PPS output not cleared during ADC reset");
+
+  logic [13:0] core_controls;
+  logic [17:0] adc_controls;
+
+  assign core_controls = {
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    irq_ring,
+    irq_acq,
+    irq_time,
+    irq_error
+  };
+  assign adc_controls = {agc_l1_gain, agc_l5_gain, pps_out, pps_qerr_valid};
+
+  assert property (@(posedge core_clk) core_out_of_reset |-> !$isunknown(core_controls))
+  else $error("unknown core-domain control output after reset");
+
+  assert property (@(posedge adc_clk) adc_out_of_reset |-> !$isunknown(adc_controls))
+  else $error("unknown ADC-domain output after reset");
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  int unsigned test_errors = 0;
+
+  function automatic void fail(input string message);
+    test_errors++;
+    $error("%s", message);
+  endfunction
+
+  `include "tb_top_sample.svh"
+  `include "top_sample_stats.svh"
+  `include "top_sample_restart.svh"
+  `include "top_register_map.svh"
+  `include "top_clock_stop.svh"
+  `include "top_resets.svh"
+  `include "top_load.svh"
+  `include "top_interrupts.svh"
+
+  function automatic int unsigned total_errors();
+    return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
+  endfunction
+
+  initial begin
+    string test_name;
+
+    test_name = "top_sample_stats";
+    void'($value$plusargs("test=%s", test_name));
+    $display("tb_top: test %s", test_name);
+    case (test_name)
+      "top_sample_stats": test_sample_stats();
+      "top_sample_restart": test_sample_restart();
+      "top_register_map": test_register_map();
+      "top_clock_stop": test_clock_stop();
+      "top_resets": test_resets();
+      "top_load": test_load();
+      "top_interrupts": test_interrupts();
+      default: $fatal(1, "tb_top: no test named %s", test_name);
+    endcase
+
+    $display("tb_top: memory served %0d read and %0d write bursts, %0d error responses",
+             u_memory.read_bursts, u_memory.write_bursts, u_memory.error_responses);
+    if (total_errors() != 0) begin
+      $error("tb_top: %s FAILED with %0d errors", test_name, total_errors());
+    end else begin
+      $display("tb_top: %s PASSED", test_name);
+    end
+    $finish;
+  end
+
+endmodule
