@@ -48,7 +48,7 @@ AXI4. The ports, registers, commands and record formats are specified in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it runs |
