@@ -355,7 +355,7 @@ drawn before the draw left checkers out. Fifteen of the 30 design faults are
 therefore drawn. The table allows at most two waived rows, and both are
 used. Neither waiver has been proved by an equivalence tool. The correlator
 engine, replica generator, scheduler and code memory have no rows yet.
-``make mutants`` is not part of CI.
+CI runs ``make mutants`` on the joined rows.
 
 2 Test plan
 ===========
@@ -1015,8 +1015,7 @@ The following is not covered by any test today.
 * The throughput figures that ``tb_corr`` prints read signals inside the
   engine. They are informative and are not a check.
 * No line, branch or cover-point figure has been recorded, and no formal
-  proof has been written. ``make coverage`` and ``make mutants`` are not
-  part of CI.
+  proof has been written. ``make coverage`` is not part of CI.
 * ``check_model.py`` and ``check_channel.py`` are not run by ``make test``
   or by CI.
 * The gate-level runs (one top-level test on the synthesized netlist, and
