@@ -33,27 +33,32 @@ module tb_axil_driver
   // Settings and counters
   // ==========================================================================
 
-  int unsigned valid_delay_max = 2;
-  int unsigned ready_delay_max = 2;
-  int unsigned timeout_cycles = 20000;
+  int unsigned       valid_delay_max = 2;
+  int unsigned       ready_delay_max = 2;
+  int unsigned       timeout_cycles = 20000;
 
-  int unsigned writes = 0;
-  int unsigned reads = 0;
-  int unsigned errors = 0;
-  int unsigned aborted = 0;
-  bit          last_ended = 1'b0;
+  int unsigned       writes = 0;
+  int unsigned       reads = 0;
+  int unsigned       errors = 0;
+  int unsigned       aborted = 0;
+  bit                last_ended = 1'b0;
 
   // One transfer per channel at a time, also across calling processes
-  semaphore    write_lock = new(1);
-  semaphore    read_lock = new(1);
-  bit          write_busy = 1'b0;
-  bit          read_busy = 1'b0;
+  semaphore          write_lock = new(1);
+  semaphore          read_lock = new(1);
+  bit                write_busy = 1'b0;
+  bit                read_busy = 1'b0;
 
   // A test holds a response back to place a reset in the middle of a transfer
-  bit          hold_bready = 1'b0;
-  bit          hold_rready = 1'b0;
-  bit          write_accepted = 1'b0;
-  bit          read_accepted = 1'b0;
+  bit                hold_bready = 1'b0;
+  bit                hold_rready = 1'b0;
+  bit                write_accepted = 1'b0;
+  bit                read_accepted = 1'b0;
+
+  // Where either response is allowed, a test clears check_bresp and reads
+  // last_bresp.
+  bit                check_bresp = 1'b1;
+  logic        [1:0] last_bresp = 2'b00;
 
   initial begin
     awvalid = 1'b0;
@@ -131,7 +136,6 @@ module tb_axil_driver
     bit b_ended;
     logic [1:0] resp;
 
-    // Re-checked on waking, because two callers can wake on the same release
     write_lock.get(1);
     write_busy = 1'b1;
 
@@ -171,7 +175,8 @@ module tb_axil_driver
 
     writes++;
     write_accepted = 1'b0;
-    if (!b_ended && resp !== 2'(want_resp)) begin
+    last_bresp = b_ended ? 2'bxx : resp;
+    if (!b_ended && check_bresp && resp !== 2'(want_resp)) begin
       fail($sformatf(
            "write 0x%04h = 0x%08h got response %0d, expected %0d", addr, data, resp, want_resp));
     end

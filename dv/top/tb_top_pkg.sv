@@ -181,6 +181,7 @@ package tb_top_pkg;
   localparam int LOAD_STATUS_ERROR = 1;
   localparam int CODE_MEMORY_WORDS = 4096;
   localparam logic [AXI_ID_W-1:0] READ_ID_CODE_LOAD = 4'd0;
+  localparam logic [AXI_ID_W-1:0] READ_ID_SNAPSHOT_LOAD = 4'd1;
 
   // ==========================================================================
   // Sample path

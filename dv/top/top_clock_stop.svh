@@ -83,12 +83,12 @@ task automatic check_no_restart(input timebase_state_t earlier, input string wha
 
   read_timebase_state(now);
   if (now.status[31:16] != earlier.status[31:16]) begin
-    fail($sformatf("%s: restarts went from %0d to %0d", what, earlier.status[31:16],
-                   now.status[31:16]));
+    fail($sformatf(
+         "%s: restarts went from %0d to %0d", what, earlier.status[31:16], now.status[31:16]));
   end
   if (now.restart_count != earlier.restart_count) begin
-    fail($sformatf("%s: restart count went from %0d to %0d", what, earlier.restart_count,
-                   now.restart_count));
+    fail($sformatf(
+         "%s: restart count went from %0d to %0d", what, earlier.restart_count, now.restart_count));
   end
   if (!now.status[SAMPLE_STATUS_OPEN]) fail($sformatf("%s: timebase closed", what));
   u_axil.read_expect(REG_INT_STATUS, 32'h0, 32'(1) << INT_TIMEBASE);
@@ -157,8 +157,12 @@ task automatic test_clock_stop();
     u_axil.read_expect(REG_INT_STATUS, 32'(1) << INT_CLOCK_LOST, 32'(1) << INT_CLOCK_LOST);
     read_latest_count(latest);
     if (latest + 1 > u_monitor.count || latest + 1 + ADC_HELD_SAMPLES < u_monitor.count) begin
-      fail($sformatf("%s: LATEST_COUNT %0d with the clock stopped after count %0d", what, latest,
-                     u_monitor.count - 1));
+      fail($sformatf(
+           "%s: LATEST_COUNT %0d with the clock stopped after count %0d",
+           what,
+           latest,
+           u_monitor.count - 1
+           ));
     end else if (latest + 1 != u_monitor.count) begin
       $display("tb_top: %s: LATEST_COUNT %0d, %0d below the last count taken", what, latest,
                u_monitor.count - 1 - latest);
@@ -180,8 +184,8 @@ task automatic test_clock_stop();
     check_no_restart(state, what);
     read_latest_count(latest);
     if (latest <= stopped) begin
-      fail($sformatf("%s: LATEST_COUNT %0d after the restart, not above %0d", what, latest,
-                     stopped));
+      fail($sformatf("%s: LATEST_COUNT %0d after the restart, not above %0d", what, latest, stopped
+           ));
     end
     check_latest_count();
 
@@ -218,7 +222,7 @@ task automatic test_clock_stop();
   write_start = u_watchdog.cycles;
   u_axil.write(REG_SAMPLE_CTRL, 32'h1);
   write_end = u_watchdog.cycles;
-  elapsed = 0;
+  elapsed   = 0;
   for (int unsigned cycle = 0; cycle < timeout + 200; cycle++) begin
     @(posedge core_clk);
     if (irq_error === 1'b1) begin
@@ -230,8 +234,8 @@ task automatic test_clock_stop();
            elapsed, write_end - write_start);
   if (elapsed < timeout ||
       elapsed > timeout + (write_end - write_start) + LOST_SLACK_CYCLES + LOST_PORT_CYCLES) begin
-    fail($sformatf("CLOCK_LOST %0d core cycles after ENABLE was set, timeout %0d", elapsed,
-                   timeout));
+    fail($sformatf("CLOCK_LOST %0d core cycles after ENABLE was set, timeout %0d", elapsed, timeout
+         ));
   end
   u_axil.read_expect(REG_SAMPLE_STATUS, 32'h2, 32'h3);
 

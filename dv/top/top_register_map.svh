@@ -32,24 +32,23 @@ typedef enum int {
 } value_rule_e;
 
 typedef struct {
-  logic [15:0] addr;
-  string       name;
+  logic [15:0]         addr;
+  string               name;
   reg_access_e access;
-  bit          reset_known;
-  logic [31:0] reset;
-  logic [31:0] mask;
-  logic [31:0] zero_bits;
-  value_rule_e rule;
-  bit          stable;
+  bit                  reset_known;
+  logic [31:0]         reset;
+  logic [31:0]         mask;
+  logic [31:0]         zero_bits;
+  value_rule_e         rule;
+  bit                  stable;
 } reg_entry_t;
 
 reg_entry_t register_table[$];
 
-function automatic void add_register(input logic [15:0] addr, input string name,
-                                     input reg_access_e access, input bit reset_known,
-                                     input logic [31:0] reset, input logic [31:0] mask,
-                                     input value_rule_e rule = RULE_ANY, input bit stable = 1'b1,
-                                     input logic [31:0] zero_bits = 32'h0);
+function automatic void add_register(
+    input logic [15:0] addr, input string name, input reg_access_e access, input bit reset_known,
+    input logic [31:0] reset, input logic [31:0] mask, input value_rule_e rule = RULE_ANY,
+    input bit stable = 1'b1, input logic [31:0] zero_bits = 32'h0);
   reg_entry_t entry;
 
   entry.addr = addr;
@@ -66,8 +65,9 @@ endfunction
 
 // Every BUILD field for the parameters of this testbench
 function automatic logic [31:0] build_word();
-  return {12'd0, 4'($clog2(FFT_MAX_POINTS)), 4'(NUM_LANES), 1'b0, 3'(NUM_ENGINES),
-          8'(NUM_CHANNELS % 256)};
+  return {
+    12'd0, 4'($clog2(FFT_MAX_POINTS)), 4'(NUM_LANES), 1'b0, 3'(NUM_ENGINES), 8'(NUM_CHANNELS % 256)
+  };
 endfunction
 
 // Masks hold the defined fields only, because the document does not say
@@ -119,8 +119,7 @@ function automatic void build_register_table();
                  32'hFFFF_FFFF);
     add_register(mit_reg(band, MIT_POWER_OUT), {prefix, "POWER_OUT"}, ACCESS_RO, 1, 32'h0,
                  32'hFFFF_FFFF);
-    add_register(mit_reg(band, MIT_WINDOW), {prefix, "WINDOW"}, ACCESS_RO, 1, 32'h0,
-                 32'h0FFF_07FF);
+    add_register(mit_reg(band, MIT_WINDOW), {prefix, "WINDOW"}, ACCESS_RO, 1, 32'h0, 32'h0FFF_07FF);
     add_register(mit_reg(band, MIT_SEQUENCE), {prefix, "SEQUENCE"}, ACCESS_RO, 1, 32'h0,
                  32'h0000_FFFF);
     add_register(mit_reg(band, MIT_NOTCH_FREQ), {prefix, "NOTCH_FREQ"}, ACCESS_RO, 1, 32'h0,
@@ -130,8 +129,8 @@ function automatic void build_register_table();
   // Scheduler and engines. The total counts cycles from reset, so only its
   // busy partner is compared.
   for (int band = 0; band < BANDS; band++) begin
-    add_register(REG_RING_NEWEST + 16'(4 * band), $sformatf("RING_NEWEST[%0d]", band), ACCESS_RO,
-                 1, 32'h0, 32'hFFFF_FFFF);
+    add_register(REG_RING_NEWEST + 16'(4 * band), $sformatf("RING_NEWEST[%0d]", band), ACCESS_RO, 1,
+                 32'h0, 32'hFFFF_FFFF);
   end
   add_register(REG_OVERRUN_COUNT, "OVERRUN_COUNT", ACCESS_RO, 1, 32'h0, 32'hFFFF_FFFF);
   add_register(REG_ACTIVE_CHANNELS, "ACTIVE_CHANNELS", ACCESS_RO, 1, 32'h0, 32'h0000_00FF);
@@ -145,8 +144,8 @@ function automatic void build_register_table();
 
   // Commands. A write to CMD_WORD3 pushes, so it is only read here.
   for (int word = 0; word < 3; word++) begin
-    add_register(REG_CMD_WORD0 + 16'(4 * word), $sformatf("CMD_WORD%0d", word), ACCESS_WO, 1,
-                 32'h0, 32'hFFFF_FFFF);
+    add_register(REG_CMD_WORD0 + 16'(4 * word), $sformatf("CMD_WORD%0d", word), ACCESS_WO, 1, 32'h0,
+                 32'hFFFF_FFFF);
   end
   add_register(REG_CMD_LEVEL, "CMD_LEVEL", ACCESS_RO, 1, 32'h0, 32'h0000_01FF);
   add_register(REG_CMD_REFUSED, "CMD_REFUSED", ACCESS_RO, 1, 32'h0, 32'hFFFF_FFFF);
@@ -183,8 +182,8 @@ function automatic void build_register_table();
         32'h0FFF_FFFF
     };
     for (int word = 0; word < 8; word++) begin
-      add_register(16'h0760 + 16'(4 * word), $sformatf("ACQ_CODE[%0d]", word), ACCESS_RW, 0,
-                   32'h0, code_masks[word]);
+      add_register(16'h0760 + 16'(4 * word), $sformatf("ACQ_CODE[%0d]", word), ACCESS_RW, 0, 32'h0,
+                   code_masks[word]);
     end
   end
 
@@ -252,26 +251,30 @@ function automatic logic [31:0] rule_value(input value_rule_e rule);
   logic [31:0] value = $urandom;
 
   case (rule)
-    RULE_HIST_LOG2:          value = 32'(HIST_LOG2_MIN + $urandom_range(14));
-    RULE_RING_SIZE:          value = 32'(6 + $urandom_range(18));
+    RULE_HIST_LOG2: value = 32'(HIST_LOG2_MIN + $urandom_range(14));
+    RULE_RING_SIZE: value = 32'(6 + $urandom_range(18));
     RULE_RING_SIZE_SNAPSHOT: value = 32'(8 + $urandom_range(16));
-    RULE_ALIGN_4K:           value[11:0] = '0;
-    RULE_ALIGN_16:           value[3:0] = '0;
-    RULE_ALIGN_8:            value[2:0] = '0;
-    RULE_POINTER_64:         value = 32'(64 * $urandom_range(63));
-    RULE_POINTER_256:        value = 32'(256 * $urandom_range(15));
-    RULE_BW_SELECT:          value = {24'd0, 1'b0, 3'($urandom), 4'($urandom)};
+    RULE_ALIGN_4K: value[11:0] = '0;
+    RULE_ALIGN_16: value[3:0] = '0;
+    RULE_ALIGN_8: value[2:0] = '0;
+    RULE_POINTER_64: value = 32'(64 * $urandom_range(63));
+    RULE_POINTER_256: value = 32'(256 * $urandom_range(15));
+    RULE_BW_SELECT: value = {24'd0, 1'b0, 3'($urandom), 4'($urandom)};
     RULE_ACQ_SIZE:
     value = {
-      10'd0, 6'(1 + $urandom_range(62)), 4'd0, 4'(1 + $urandom_range(14)), 4'd0,
+      10'd0,
+      6'(1 + $urandom_range(62)),
+      4'd0,
+      4'(1 + $urandom_range(14)),
+      4'd0,
       4'(10 + $urandom_range($clog2(FFT_MAX_POINTS) - 10))
     };
     RULE_ACQ_CTRL:
     value = {
       21'd0, 1'($urandom), 2'($urandom), 1'b0, 3'($urandom_range(4)), 1'b0, 1'($urandom), 1'b0, 1'b0
     };
-    RULE_TIC_CTRL:           value = {30'd0, 1'b0, 1'($urandom)};
-    default:                 ;
+    RULE_TIC_CTRL: value = {30'd0, 1'b0, 1'($urandom)};
+    default: ;
   endcase
   return value;
 endfunction
@@ -322,25 +325,26 @@ task automatic check_reset_values(input longint unsigned reset_cycle);
       fail($sformatf(
            "ENG_TOTAL[%0d] reads %0d, %0d cycles after reset",
            engine,
-           {total_high[15:0], total_low},
+           {
+             total_high[15:0], total_low
+           },
            u_watchdog.cycles - reset_cycle
            ));
     end
   end
 endtask
 
-// Writes are refused silently: the value is unchanged and the response OKAY
+// A write leaves a read-only value unchanged and is answered with OKAY
 task automatic check_read_only();
   logic [31:0] old_value;
   logic [31:0] new_value;
 
   foreach (register_table[k]) begin
-    if (!(register_table[k].access inside {ACCESS_RO, ACCESS_W1C}) || !register_table[k].stable) begin
-      continue;
-    end
+    if (!(register_table[k].access inside {ACCESS_RO, ACCESS_W1C})) continue;
+    if (!register_table[k].stable) continue;
     u_axil.read(register_table[k].addr, old_value);
-    u_axil.write(register_table[k].addr, (register_table[k].access == ACCESS_W1C) ? ~old_value :
-                 $urandom);
+    u_axil.write(register_table[k].addr,
+                 (register_table[k].access == ACCESS_W1C) ? ~old_value : $urandom);
     u_axil.read(register_table[k].addr, new_value);
     if ((new_value & register_table[k].mask) !== (old_value & register_table[k].mask)) begin
       fail($sformatf(
@@ -367,13 +371,13 @@ task automatic check_read_write(input int unsigned writes);
     u_axil.read(register_table[k].addr, current);
     for (int write = 0; write < writes; write++) begin
       value = rule_value(register_table[k].rule);
-      strb  = (write == 0) ? 4'hF : 4'($urandom);
+      strb = (write == 0) ? 4'hF : 4'($urandom);
       expected = merge_bytes(current, value, strb) & ~register_table[k].zero_bits;
       u_axil.write(register_table[k].addr, value, strb);
       u_axil.read(register_table[k].addr, current);
       if ((current & compare) !== (expected & compare)) begin
         fail($sformatf(
-             "%s (0x%04h) reads 0x%08h new_value 0x%08h with strobes %04b, expected 0x%08h under 0x%08h",
+             "%s (0x%04h) reads 0x%08h after 0x%08h, strobes %04b, expected 0x%08h under 0x%08h",
              register_table[k].name,
              register_table[k].addr,
              current,
@@ -384,14 +388,16 @@ task automatic check_read_write(input int unsigned writes);
              ));
       end
     end
-    if (register_table[k].reset_known) u_axil.write(register_table[k].addr, register_table[k].reset);
+    if (register_table[k].reset_known)
+      u_axil.write(register_table[k].addr, register_table[k].reset);
   end
 endtask
 
 task automatic check_write_only();
   foreach (register_table[k]) begin
     if (!(register_table[k].access inside {ACCESS_WO, ACCESS_W1S})) continue;
-    u_axil.write(register_table[k].addr, (register_table[k].access == ACCESS_W1S) ?
+    u_axil.write(register_table[k].addr,
+                 (register_table[k].access == ACCESS_W1S) ?
                  register_table[k].mask & ~32'(register_table[k].addr == REG_LOAD_CTRL) :
                  $urandom);
     u_axil.read_expect(register_table[k].addr, 32'h0);
@@ -408,7 +414,8 @@ task automatic check_bandwidth_table();
     u_axil.write(REG_BW_SELECT, 32'(entry));
     for (int word = 0; word < BW_WORDS; word++) begin
       u_axil.write(REG_BW_DATA, table_words[entry][word]);
-      if (word < BW_WORDS - 1) u_axil.read_expect(REG_BW_SELECT, {24'd0, 4'(word + 1), 4'(entry)}, 32'hFF);
+      if (word < BW_WORDS - 1)
+        u_axil.read_expect(REG_BW_SELECT, {24'd0, 4'(word + 1), 4'(entry)}, 32'hFF);
     end
   end
   for (int entry = BW_ENTRIES - 1; entry >= 0; entry--) begin
@@ -505,7 +512,7 @@ task automatic test_register_map();
   u_axil.write(REG_SCRATCH | 16'h3, pattern);
   u_axil.read_expect(REG_SCRATCH | 16'h1, pattern);
 
-  // A read and a write in the same cycle: the write is served first
+  // Read and write in one cycle, with the write served first
   u_axil.valid_delay_max = 0;
   for (int round = 0; round < 8; round++) begin
     pattern = $urandom;

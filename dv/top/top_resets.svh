@@ -19,7 +19,7 @@ task automatic register_traffic(input logic [31:0] scratch);
   end
 endtask
 
-// Gain words on the ports after a reset: L1 from the register, L5 manual
+// Gain words on the ports after a reset
 task automatic check_gain_ports(input logic [7:0] l5_word, input string what);
   logic [31:0] gains;
 
@@ -53,6 +53,7 @@ task automatic check_core_reset_values(input string what);
   u_axil.read_expect(REG_INT_STATUS, 32'h0, 32'h7FFF & ~(32'(1) << INT_TIMEBASE));
   u_axil.read_expect(REG_LOAD_STATUS, 32'h0, 32'h3);
   u_axil.read_expect(REG_CMD_REFUSED, 32'h0);
+  u_axil.read_expect(REG_CMD_LEVEL, 32'h0);
   for (int ring = 0; ring < RINGS; ring++) begin
     u_axil.read_expect(ring_reg(ring, RING_CTRL), 32'h0, 32'h1);
     u_axil.read_expect(ring_reg(ring, RING_WRITE), 32'h0);
@@ -63,12 +64,23 @@ task automatic check_core_reset_values(input string what);
   end
 endtask
 
+logic [31:0] queued;
+
 // Settings that differ from their reset values, for a core reset to undo
 task automatic dirty_registers(input logic [31:0] scratch);
   u_axil.write(REG_SCRATCH, scratch);
   u_axil.write(REG_SAMPLE_TIMEOUT, 32'd777);
   u_axil.write(REG_INT_MASK, 32'h7FFF);
   u_axil.write(mit_reg(1, MIT_BLANK), 32'h0020_8123);
+
+  // Commands that wait in the queue for a far start sample
+  for (int push = 0; push < 3; push++) begin
+    logic [1:0] resp;
+
+    push_command((push == 0) ? OPCODE_START : OPCODE_CODE_RATE, 5, push,
+                 (push == 0) ? 64'h4000_0000_0000_0000 : 64'h0100_0000, 8'(push), resp);
+  end
+  u_axil.read(REG_CMD_LEVEL, queued);
 endtask
 
 // One core reset placed by `phase`, released with the bus idle, then an
@@ -121,7 +133,8 @@ task automatic core_reset_in_transfer(input reset_phase_e phase, input bit first
 
   // Released with both channels of the driver free
   while (u_axil.write_busy || u_axil.read_busy) @(posedge core_clk);
-  if (u_axil.aborted == aborted_before && phase inside {PHASE_WRITE_RESPONSE, PHASE_READ_RESPONSE}) begin
+  if (u_axil.aborted == aborted_before &&
+      phase inside {PHASE_WRITE_RESPONSE, PHASE_READ_RESPONSE}) begin
     fail($sformatf("%s: the transfer was not cut", what));
   end
   u_axil.valid_delay_max = 0;
@@ -134,8 +147,8 @@ task automatic core_reset_in_transfer(input reset_phase_e phase, input bit first
     u_axil.read_expect(REG_SCRATCH, 32'h0);
     u_axil.valid_delay_max = 2;
   end
-  $display("tb_top: %s for %0d cycles, first access a %s", what, hold, first_is_write ? "write" :
-           "read");
+  $display("tb_top: %s for at least %0d cycles with %0d commands queued, first access a %s", what,
+           hold, queued, first_is_write ? "write" : "read");
   if (first_is_write) u_axil.write(REG_SCRATCH, 32'h0);
   check_core_reset_values(what);
 endtask
@@ -266,8 +279,8 @@ task automatic test_resets();
   loads_before = u_memory.read_bursts;
   wait_core(2000);
   if (u_memory.read_bursts != loads_before) begin
-    fail($sformatf("%0d read bursts after a core reset ended the load",
-                   u_memory.read_bursts - loads_before));
+    fail($sformatf(
+         "%0d read bursts after a core reset ended the load", u_memory.read_bursts - loads_before));
   end
   u_memory.latency_max = 40;
 
