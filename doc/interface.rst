@@ -1359,7 +1359,9 @@ response returns the written value. Byte strobes are honoured on RW fields of
 configuration registers. On W1C, W1S and command registers a write with any
 strobe clear is ignored and returns OKAY, except ``CMD_WORD3``, which then
 returns SLVERR. An access to an address not in the map returns SLVERR and
-reads 0. The access types are RW (read and write), RO (read only, writes
+reads 0. Bits not named in a register read 0, and a register whose reset
+value is not stated resets to 0. A ``CMD_WORD3`` write refused for a clear
+strobe is not counted in ``CMD_REFUSED``. The access types are RW (read and write), RO (read only, writes
 ignored with OKAY), W1C (write one to clear), W1S (write one to start, reads
 0) and WO (write only, reads 0).
 
@@ -1686,7 +1688,8 @@ any of them other than ``ACQ_CTRL`` while a job runs is ignored with OKAY.
    * - 0x0744
      - ``DOPPLER_DATA``
      - RW
-     - Frequency word of the entry, after which the index increments
+     - Frequency word of the entry. The index increments after each read or
+       write.
    * - 0x0760 to 0x077C
      - ``ACQ_CODE[0..7]``
      - RW
