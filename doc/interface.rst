@@ -809,7 +809,8 @@ while an epoch is at most 2^20 samples long, which firmware must respect.
 A START command names the channel, its start sample ``n0`` (payload) and the
 number ``e0`` of its first epoch (epoch field). The channel's code phase at
 ``n0`` is ``e = e0`` with ``m``, ``j``, ``k`` and ``f`` from ``CH_START_CHIP`` and
-``CH_START_FRACTION``, its carrier phase comes from ``CH_START_CYCLES`` and
+``CH_START_FRACTION`` (the data secondary index is that ``k`` modulo the data
+secondary length), its carrier phase comes from ``CH_START_CYCLES`` and
 ``CH_START_CARRIER``, and its rates from ``CH_START_CODE_RATE`` and
 ``CH_START_CARRIER_RATE``. The rates apply from ``n0`` to ``n0 + 1`` on. The
 first correlated sample is ``n0``, on any lane of any word. The first epoch can
@@ -862,6 +863,9 @@ epoch length, the epoch ends when ``m`` reaches ``M`` as usual. Otherwise the
 epoch is lengthened by one epoch length: ``m`` counts on to ``2M - 1`` and
 the epoch ends when ``m`` reaches ``2M``. The epoch number does not change.
 The dump of a slewed epoch carries the SLEW flag.
+
+A slew that names the start epoch applies at ``n0`` with ``s`` added to the
+start position ``m L + j`` instead of to zero.
 
 Epoch boundaries therefore stay on the grid of the code sequence after slews
 in either direction. For example, a slew of -1 chip with ``M = 20`` gives
@@ -1028,7 +1032,8 @@ following table.
      - When
    * - APPLIED
      - 0
-     - Applied at the first sample of its epoch (START: at ``n0``)
+     - Applied at the first sample of its epoch. A START is applied when it
+       is accepted, because an idle channel has nothing else queued.
    * - LATE
      - 4
      - Its epoch had already begun when it was due to be staged
@@ -1038,7 +1043,8 @@ following table.
    * - CONFIG
      - 2
      - A START refused by the configuration checks of section 4.2, with the
-       code of BAD_FIELD
+       code of BAD_FIELD. The status record is followed by a channel-stop
+       record with the reason CONFIG, epoch ``e0`` and next sample ``n0``.
 
 Let ``c`` be the epoch of the newest sample the channel had correlated when
 the push completed (its write response). A command that names an epoch of at
@@ -1277,9 +1283,9 @@ are given in the following table.
      - TIC receiver count ``T`` (a multiple of 8)
    * - [127:96]
      - Epoch number
-   * - [135:128]
+   * - [136:128]
      - Period ``m``
-   * - [149:136]
+   * - [151:138]
      - Chip index ``j``
    * - [158:152]
      - Pilot secondary index ``k``
