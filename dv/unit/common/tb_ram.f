@@ -1,9 +1,4 @@
-rtl/common/macros/fakeram_256x64.sv
-rtl/common/macros/fakeram_256x128.sv
-rtl/common/macros/fakeram7_2048x39.sv
-rtl/common/macros/fakeram7_256x32.sv
-rtl/common/macros/fakeregfile_128x64.sv
-rtl/common/macros/fakeregfile_64x64.sv
+-f rtl/common/macros/macros.f
 rtl/common/kg_ram_sp.sv
 rtl/common/kg_ram_1r1w.sv
 dv/unit/common/tb_ram.sv

@@ -2,8 +2,6 @@
 // fakeram7_256x32.sv : simulation model of the 256 x 32 ASAP7 RAM macro
 // ============================================================================
 
-// The macro read data is not defined after a write or an idle cycle,
-// so this model drives X there.
 module fakeram7_256x32 #(
     parameter int WORD_DEPTH = 256,
     parameter int BITS       = 32
@@ -20,20 +18,16 @@ module fakeram7_256x32 #(
     $error("fakeram7_256x32: only the 256 x 32 shape exists");
   end
 
-  logic [BITS-1:0] memory_q[WORD_DEPTH];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      memory_q[addr_in] <= wd_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= memory_q[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
+  kg_macro_sp_model #(
+      .DEPTH(WORD_DEPTH),
+      .WIDTH(BITS)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

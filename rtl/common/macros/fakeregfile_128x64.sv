@@ -2,7 +2,6 @@
 // fakeregfile_128x64.sv : simulation model of the 128 x 64 ASAP7 register file macro
 // ============================================================================
 
-// A read and a write of one address at one edge return the old word.
 module fakeregfile_128x64 #(
     parameter int WORD_DEPTH = 128,
     parameter int BITS       = 64
@@ -22,20 +21,19 @@ module fakeregfile_128x64 #(
     $error("fakeregfile_128x64: only the 128 x 64 shape exists");
   end
 
-  logic [BITS-1:0] memory_q[WORD_DEPTH];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      memory_q[waddr_in] <= (memory_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= memory_q[raddr_in];
-    end else begin
-      rdata_out <= 'x;
-    end
-  end
+  kg_macro_rf_model #(
+      .DEPTH(WORD_DEPTH),
+      .WIDTH(BITS)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule

@@ -1,3 +1,5 @@
+rtl/common/macros/kg_macro_sp_model.sv
+rtl/common/macros/kg_macro_rf_model.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeram7_256x32.sv
 rtl/common/macros/fakeram_256x128.sv
