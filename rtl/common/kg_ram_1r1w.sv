@@ -58,6 +58,7 @@ module kg_ram_1r1w #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 1 << ROW_W;
 
   if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : gen_flops
 
@@ -93,7 +94,7 @@ module kg_ram_1r1w #(
     logic [       ROW_W-1:0] read_row_q;
     logic                    read_pending_q;
     logic [PADDED_WIDTH-1:0] padded_wr_data;
-    logic [PADDED_WIDTH-1:0] row_rd_data    [ROWS];
+    logic [PADDED_WIDTH-1:0] row_rd_data    [ROW_SLOTS];
     logic [       WIDTH-1:0] rd_data_hold_q;
 
     // Address split
@@ -148,6 +149,12 @@ module kg_ram_1r1w #(
           );
         end
       end
+    end
+
+    // Row numbers past the last row read zero rather than an undefined
+    // word, so the select is the same in simulation and in the netlist.
+    for (genvar row_index = ROWS; row_index < ROW_SLOTS; row_index++) begin : gen_empty_row
+      assign row_rd_data[row_index] = '0;
     end
 
     // Read select

@@ -82,6 +82,7 @@ module kg_ram_sp #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 1 << ROW_W;
 
   if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : gen_flops
 
@@ -114,7 +115,7 @@ module kg_ram_sp #(
     logic [       ROW_W-1:0] read_row_q;
     logic                    read_pending_q;
     logic [PADDED_WIDTH-1:0] padded_wdata;
-    logic [PADDED_WIDTH-1:0] row_rdata      [ROWS];
+    logic [PADDED_WIDTH-1:0] row_rdata      [ROW_SLOTS];
     logic [       WIDTH-1:0] rdata_hold_q;
 
     // Address split
@@ -172,6 +173,12 @@ module kg_ram_sp #(
           );
         end
       end
+    end
+
+    // Row numbers past the last row read zero rather than an undefined
+    // word, so the select is the same in simulation and in the netlist.
+    for (genvar row_index = ROWS; row_index < ROW_SLOTS; row_index++) begin : gen_empty_row
+      assign row_rdata[row_index] = '0;
     end
 
     // Read select

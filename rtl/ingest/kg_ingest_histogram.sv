@@ -79,21 +79,35 @@ module kg_ingest_histogram
   logic                        stage_start_q;
   logic                        stage_end_q;
   logic [CONVERTERS*ADC_W-1:0] stage_codes_q;
+  logic                        window_start;
+
+  // The valid and start flags steer every bin counter, so they are also
+  // registered once per converter to split that load. The copies are equal
+  // registers and carry dont_touch so that synthesis keeps them apart.
+  (* dont_touch = "true" *)
+  logic [      CONVERTERS-1:0] count_valid_q;
+  (* dont_touch = "true" *)
+  logic [      CONVERTERS-1:0] count_start_q;
+
+  assign window_start = (sample_offset & mask_q) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
+      count_valid_q <= '0;
     end else begin
       stage_valid_q <= sample_valid;
+      count_valid_q <= {CONVERTERS{sample_valid}};
     end
   end
 
   always_ff @(posedge clk) begin
     if (sample_valid) begin
       stage_first_q <= sample_first;
-      stage_start_q <= (sample_offset & mask_q) == '0;
+      stage_start_q <= window_start;
       stage_end_q   <= (sample_offset & mask_q) == mask_q;
       stage_codes_q <= sample_codes;
+      count_start_q <= {CONVERTERS{window_start}};
     end
   end
 
@@ -113,7 +127,7 @@ module kg_ingest_histogram
   always_comb begin
     for (int converter = 0; converter < CONVERTERS; converter++) begin
       for (int bin = 0; bin < HIST_BINS; bin++) begin
-        bins_next[converter][bin] = (stage_start_q ? '0 : bins_q[converter][bin]) +
+        bins_next[converter][bin] = (count_start_q[converter] ? '0 : bins_q[converter][bin]) +
             HIST_COUNT_W'(stage_codes_q[converter*ADC_W+:ADC_W] == ADC_W'(bin));
       end
     end
@@ -129,8 +143,12 @@ module kg_ingest_histogram
   assign publish = stage_valid_q && stage_end_q && full_q && !stage_first_q && !length_changed_q;
 
   always_ff @(posedge clk) begin
+    for (int converter = 0; converter < CONVERTERS; converter++) begin
+      if (count_valid_q[converter]) begin
+        bins_q[converter] <= bins_next[converter];
+      end
+    end
     if (stage_valid_q) begin
-      bins_q     <= bins_next;
       outer_l1_q <= outer_l1_next;
       outer_l5_q <= outer_l5_next;
     end

@@ -169,52 +169,61 @@ module kg_ring #(
   // three cycles, and the next sample of its band cannot come for twelve
   // cycles, so the packing register is free again before it is reused and
   // the queue cannot overflow.
-  logic                     write_valid;
-  logic [       BAND_W-1:0] write_band;
   logic [  COPY_ADDR_W-1:0] write_address;
-  logic [       WORD_W-1:0] write_data;
   logic [BLOCK_INDEX_W-1:0] write_block;
-  logic                     write_closes_block;
+  logic                     write_next;
 
   logic [       BAND_W-1:0] pick_band;
   logic [       WORD_W-1:0] pick_data;
   logic [ WORD_INDEX_W-1:0] pick_index;
-  logic                     pick_closes_block;
 
   assign served = word_pending & ~(word_pending - BANDS'(1));
 
   // One-hot select
   always_comb begin
-    pick_band         = '0;
-    pick_data         = '0;
-    pick_index        = '0;
-    pick_closes_block = 1'b0;
+    pick_band  = '0;
+    pick_data  = '0;
+    pick_index = '0;
     for (int band = 0; band < BANDS; band++) begin
       if (served[band]) begin
-        pick_band         = pick_band | BAND_W'(band);
-        pick_data         = pick_data | packed_word[band];
-        pick_index        = pick_index | word_index[band];
-        pick_closes_block = pick_closes_block | word_closes_block[band];
+        pick_band  = pick_band | BAND_W'(band);
+        pick_data  = pick_data | packed_word[band];
+        pick_index = pick_index | word_index[band];
       end
     end
   end
 
+  assign write_next = (|word_pending) && !restart;
+
+  // The write flag is registered once per band and once per copy, because a
+  // single flop would drive every status enable and both sides of every copy.
+  // The write word is registered once per copy for the same reason, as each
+  // copy spreads it over all of its macros. The copies are equal registers and
+  // carry dont_touch so that synthesis keeps them apart.
+  logic [      BANDS-1:0]             band_write;
+  logic [      BANDS-1:0]             band_write_closes;
+  (* dont_touch = "true" *)
+  logic [NUM_ENGINES-1:0]             copy_write;
+  (* dont_touch = "true" *)
+  logic [NUM_ENGINES-1:0][WORD_W-1:0] copy_write_data;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_valid        <= 1'b0;
-      write_closes_block <= 1'b0;
+      band_write        <= '0;
+      band_write_closes <= '0;
+      copy_write        <= '0;
     end else begin
-      write_valid        <= (|word_pending) && !restart;
-      write_closes_block <= pick_closes_block;
+      band_write        <= restart ? '0 : served;
+      band_write_closes <= restart ? '0 : served & word_closes_block;
+      copy_write        <= {NUM_ENGINES{write_next}};
     end
   end
 
   always_ff @(posedge clk) begin
     if (|word_pending) begin
-      write_band    <= pick_band;
-      write_address <= {pick_band, pick_index[RING_WORD_ADDR_W-1:0]};
-      write_data    <= pick_data;
-      write_block   <= pick_index[WORD_INDEX_W-1:BLOCK_WORD_W];
+      write_address   <= {pick_band, pick_index[RING_WORD_ADDR_W-1:0]};
+      write_block     <= pick_index[WORD_INDEX_W-1:BLOCK_WORD_W];
+      copy_write_data <= {NUM_ENGINES{pick_data}};
     end
   end
 
@@ -238,10 +247,6 @@ module kg_ring #(
   logic [BANDS-1:0]                    status_complete;
 
   for (genvar band = 0; band < BANDS; band++) begin : gen_status
-    logic write_here;
-
-    assign write_here = write_valid && (write_band == BAND_W'(band));
-
     always_ff @(posedge clk) begin
       if (!rst_n || restart) begin
         status_valid[band]         <= 1'b0;
@@ -250,12 +255,12 @@ module kg_ring #(
         status_writing[band]       <= '0;
         status_complete[band]      <= 1'b0;
       end else begin
-        status_complete[band] <= write_here && write_closes_block;
-        if (write_here) begin
+        status_complete[band] <= band_write_closes[band];
+        if (band_write[band]) begin
           status_writing_valid[band] <= 1'b1;
           status_writing[band]       <= write_block;
         end
-        if (write_here && write_closes_block) begin
+        if (band_write_closes[band]) begin
           status_valid[band]  <= 1'b1;
           status_newest[band] <= write_block;
         end
@@ -279,9 +284,11 @@ module kg_ring #(
 
   for (genvar port = 0; port < PORTS; port++) begin : gen_ready
     if (port == 0) begin : gen_shared
-      assign read_ready[port] = rst_n && !write_valid && !read_valid[PORT_ACQ];
+      assign read_ready[port] = rst_n && !copy_write[0] && !read_valid[PORT_ACQ];
+    end else if (port == PORT_ACQ) begin : gen_acq
+      assign read_ready[port] = rst_n && !copy_write[0];
     end else begin : gen_own
-      assign read_ready[port] = rst_n && !write_valid;
+      assign read_ready[port] = rst_n && !copy_write[port];
     end
     assign grant[port] = read_valid[port] && read_ready[port];
   end
@@ -302,7 +309,7 @@ module kg_ring #(
     if (copy == 0) begin : gen_shared
       assign copy_read = grant[0] || grant[PORT_ACQ];
       always_comb begin
-        if (write_valid) begin
+        if (copy_write[copy]) begin
           ram_address[copy] = write_address;
         end else if (read_valid[PORT_ACQ]) begin
           ram_address[copy] = {read_band[PORT_ACQ], read_word[PORT_ACQ]};
@@ -312,11 +319,11 @@ module kg_ring #(
       end
     end else begin : gen_own
       assign copy_read = grant[copy];
-      assign ram_address[copy] = write_valid ? write_address : {read_band[copy], read_word[copy]};
+      assign ram_address[copy] = copy_write[copy] ? write_address : {read_band[copy], read_word[copy]};
     end
 
-    assign ram_enable[copy] = write_valid || copy_read;
-    assign ram_write[copy]  = write_valid;
+    assign ram_enable[copy] = copy_write[copy] || copy_read;
+    assign ram_write[copy]  = copy_write[copy];
 
     kg_ram_sp #(
         .DEPTH(COPY_DEPTH),
@@ -326,7 +333,7 @@ module kg_ring #(
         .en   (ram_enable[copy]),
         .we   (ram_write[copy]),
         .addr (ram_address[copy]),
-        .wdata(write_data),
+        .wdata(copy_write_data[copy]),
         .rdata(ram_read_data[copy])
     );
 

@@ -19,7 +19,8 @@ module kg_ring_checker
     input logic [BANDS-1:0]              word_pending,
     input logic [BANDS-1:0]              served,
 
-    input logic                               write_valid,
+    input logic [            NUM_ENGINES-1:0] copy_write,
+    input logic [                  BANDS-1:0] band_write,
     input logic [BAND_W+RING_WORD_ADDR_W-1:0] write_address,
 
     input logic [BANDS-1:0]                    status_valid,
@@ -47,8 +48,10 @@ module kg_ring_checker
   localparam int LANE_W = $clog2(LANES_PER_WORD);
 
   logic [PORTS-1:0] grant;
+  logic             write_valid;
 
-  assign grant = read_valid & read_ready;
+  assign grant       = read_valid & read_ready;
+  assign write_valid = copy_write[0];
 
   // ==========================================================================
   // Sample input
@@ -152,6 +155,14 @@ module kg_ring_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {read_ready, response_valid, status_valid, status_writing_valid, status_complete}
   ));
+
+  // Write flag copies
+  a_write_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_write == {NUM_ENGINES{write_valid}});
+
+  a_band_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_write == (write_valid ? BANDS'(1) << write_address[RING_WORD_ADDR_W+:BAND_W] : '0));
 
   // Broadcast writes
   a_write_all_copies :
