@@ -7,6 +7,7 @@
 module tb_top;
   import tb_top_pkg::*;
   import kg_model_dpi::*;
+  import kg_channel_dpi::*;
 
   parameter int NUM_CHANNELS = 128;
   parameter int NUM_ENGINES = 2;
@@ -431,6 +432,14 @@ module tb_top;
   `include "top_resets.svh"
   `include "top_load.svh"
   `include "top_interrupts.svh"
+  `include "tb_firmware.svh"
+  `include "top_channel_bands.svh"
+  `include "top_channel_start_lanes.svh"
+  `include "top_channel_rate_split.svh"
+  `include "top_channel_slew_wrap.svh"
+  `include "top_channel_deadline.svh"
+  `include "top_channel_queue_retire.svh"
+  `include "top_channel_prompt_accuracy.svh"
 
   function automatic int unsigned total_errors();
     return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
@@ -450,6 +459,13 @@ module tb_top;
       "top_resets": test_resets();
       "top_load": test_load();
       "top_interrupts": test_interrupts();
+      "top_channel_bands": test_channel_bands();
+      "top_channel_start_lanes": test_channel_start_lanes();
+      "top_channel_rate_split": test_channel_rate_split();
+      "top_channel_slew_wrap": test_channel_slew_wrap();
+      "top_channel_deadline": test_channel_deadline();
+      "top_channel_queue_retire": test_channel_queue_retire();
+      "top_channel_prompt_accuracy": test_channel_prompt_accuracy();
       default: $fatal(1, "tb_top: no test named %s", test_name);
     endcase
 

@@ -132,7 +132,84 @@ package tb_top_pkg;
   localparam int BW_WORDS = 8;
 
   localparam logic [3:0] OPCODE_START = 4'd1;
+  localparam logic [3:0] OPCODE_STOP = 4'd2;
   localparam logic [3:0] OPCODE_CODE_RATE = 4'd3;
+  localparam logic [3:0] OPCODE_CARRIER_RATE = 4'd4;
+  localparam logic [3:0] OPCODE_SLEW = 4'd5;
+  localparam logic [3:0] OPCODE_TAP_OFFSETS = 4'd6;
+  localparam logic [3:0] OPCODE_LOOP_MODE = 4'd7;
+  localparam logic [3:0] OPCODE_BANDWIDTH = 4'd8;
+
+  // ==========================================================================
+  // Channels
+  // ==========================================================================
+
+  localparam int CH_CONFIG_WORDS = 26;
+  localparam int CH_CTRL = 0;
+  localparam int CH_CODE = 1;
+  localparam int CH_SECONDARY = 2;
+  localparam int CH_SECONDARY_DATA = 3;
+  localparam int CH_PILOT_LFSR1 = 4;
+  localparam int CH_PILOT_INIT1 = 5;
+  localparam int CH_PILOT_LFSR2 = 6;
+  localparam int CH_PILOT_INIT2 = 7;
+  localparam int CH_DATA_LFSR1 = 8;
+  localparam int CH_DATA_INIT1 = 9;
+  localparam int CH_DATA_LFSR2 = 10;
+  localparam int CH_DATA_INIT2 = 11;
+  localparam int CH_PILOT_BASE = 12;
+  localparam int CH_DATA_BASE = 13;
+  localparam int CH_TAPS_EARLY = 14;
+  localparam int CH_TAPS_LATE = 15;
+  localparam int CH_START_FRACTION = 16;
+  localparam int CH_START_CHIP = 17;
+  localparam int CH_START_CARRIER = 18;
+  localparam int CH_START_CYCLES = 19;
+  localparam int CH_START_CODE_RATE = 20;
+  localparam int CH_START_CARRIER_RATE = 21;
+
+  localparam int MOD_BPSK = 0;
+  localparam int MOD_BOC11 = 1;
+  localparam int MOD_CBOC = 2;
+
+  localparam int BAND_DECIMATION[3] = '{4, 8, 2};
+  localparam int BAND_GROUP_DELAY[3] = '{15, 35, 5};
+  localparam int BAND_MIN_CHIPS[3] = '{512, 256, 512};
+  localparam logic [31:0] BAND_MAX_CODE_RATE[3] = '{32'h8000_0000, 32'h4000_0000, 32'h8000_0000};
+  localparam int BLOCK_SAMPLES = 1024;
+  localparam int SECONDARY_MAX = 128;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  localparam int RING_DUMP = 0;
+  localparam int RECORD_BYTES = 64;
+  localparam int RECORD_WORDS = 16;
+
+  localparam int KIND_DUMP = 1;
+  localparam int KIND_STATUS = 2;
+  localparam int KIND_STOP = 3;
+
+  localparam int STATUS_APPLIED = 0;
+  localparam int STATUS_BAD_FIELD = 2;
+  localparam int STATUS_OUT_OF_ORDER = 3;
+  localparam int STATUS_LATE = 4;
+  localparam int STATUS_STOPPED = 5;
+  localparam int STATUS_NOT_IDLE = 6;
+
+  localparam int STOP_COMMAND = 1;
+  localparam int STOP_OVERRUN = 2;
+  localparam int STOP_TIMEBASE = 3;
+  localparam int STOP_CONFIG = 5;
+
+  localparam int FLAG_FIRST = 0;
+  localparam int FLAG_SLEW = 1;
+  localparam int FLAG_RATE = 2;
+  localparam int FLAG_BLANKED = 3;
+  localparam int FLAG_FINAL = 6;
+
+  localparam int COMMAND_QUEUE_DEPTH = 256;
 
   // ==========================================================================
   // Acquisition and time

@@ -61,6 +61,53 @@ task automatic check_source(input int source, input string what);
   u_axil.write(REG_INT_MASK, 32'h0);
 endtask
 
+// An L1/E1 channel with a 1,023-chip LFSR code, one period an epoch, and
+// no secondary code. Every field passes the START checks.
+localparam logic [31:0] QUEUE_FILL_CONFIG[22] = '{
+    32'h0000_0200,  // CH_CTRL: L1/E1, BPSK, LFSR codes, dumps on
+    32'h0001_03FF,  // CH_CODE: L = 1023, M = 1
+    32'h0000_0101,  // CH_SECONDARY: no secondary codes
+    32'h0000_0000,
+    32'h0200_0204,  // CH_PILOT_LFSR1
+    32'h0000_03FF,
+    32'h0006_03A6,  // CH_PILOT_LFSR2
+    32'h0000_03FF,
+    32'h0200_0204,  // CH_DATA_LFSR1
+    32'h0000_03FF,
+    32'h0006_03A6,  // CH_DATA_LFSR2
+    32'h0000_03FF,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'hFF80_FE00,  // CH_TAPS_EARLY
+    32'h0200_0080,  // CH_TAPS_LATE
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h0CCC_CCCD,  // CH_START_CODE_RATE: 1.023 Mchip/s at 20.46 Msps
+    32'h0000_0000
+};
+
+// Writes the configuration words of an idle channel. A block without the
+// channel contexts answers the window with SLVERR, which the channel tests
+// check, so the response is only reported here.
+task automatic configure_queue_fill_channel(input int channel);
+  int unsigned refused_words = 0;
+
+  u_axil.write(REG_CH_SELECT, 32'(channel));
+  u_axil.write(REG_CH_WORD, 32'h0);
+  u_axil.check_bresp = 1'b0;
+  foreach (QUEUE_FILL_CONFIG[word]) begin
+    u_axil.write(REG_CH_DATA, QUEUE_FILL_CONFIG[word]);
+    if (u_axil.last_bresp != RESP_OKAY) refused_words++;
+  end
+  u_axil.check_bresp = 1'b1;
+  if (refused_words != 0) begin
+    $display("tb_top: channel window answered %0d of %0d configuration writes with an error",
+             refused_words, $size(QUEUE_FILL_CONFIG));
+  end
+endtask
+
 task automatic push_command(input logic [3:0] opcode, input int channel, input int unsigned epoch,
                             input logic [63:0] payload, input logic [7:0] tag,
                             output logic [1:0] resp);
@@ -157,13 +204,16 @@ task automatic test_interrupts();
   // CMD_REFUSED from a push
   // ==========================================================================
 
-  // A START far in the future and rate commands for later epochs fill the
-  // queue unless the block refuses first.
+  // A valid channel starts at a sample far in the future, so it never
+  // reaches the epochs that the rate commands name, and they stay queued
+  // until a push is refused.
+  configure_queue_fill_channel(0);
   u_axil.read(REG_CMD_REFUSED, refused);
   u_axil.read_expect(REG_INT_STATUS, 32'h0, 32'(1) << INT_CMD_REFUSED);
   resp = RESP_OKAY;
   for (pushes = 0; pushes < PUSHES_MAX && resp == RESP_OKAY; pushes++) begin
-    push_command((pushes == 0) ? OPCODE_START : OPCODE_CODE_RATE, 0, pushes,
+    push_command((pushes == 0) ? OPCODE_START : OPCODE_CODE_RATE, 0,
+                 (pushes == 0) ? 0 : 16 + pushes,
                  (pushes == 0) ? 64'h4000_0000_0000_0000 : 64'h0100_0000, 8'(pushes), resp);
     if (resp != RESP_OKAY && resp != RESP_SLVERR) fail($sformatf("push response %0d", resp));
   end
