@@ -707,6 +707,7 @@ module kg_cmdq
       refused_high_q  <= '0;
       walk_end_q      <= 1'b0;
       list_nonempty_q <= 1'b0;
+      start_ok_q      <= 1'b0;
     end else begin
       rsp_valid_q <= 1'b0;
 
