@@ -1047,11 +1047,14 @@ following table.
        record with the reason CONFIG, epoch ``e0`` and next sample ``n0``.
 
 Let ``c`` be the epoch of the newest sample the channel had correlated when
-the push completed (its write response). A command that names an epoch of at
+the push completed (its write response), or ``e0 - 1`` before its first
+sample. A command that names an epoch of at
 least ``c + 2`` is never late. A command that names ``c`` or ``c + 1`` is
 either applied or late, and which one is not specified. A command that names
 an epoch below ``c`` is late. Because the order check rejects decreasing
 epochs, a late command can be followed by an applied one for a later epoch.
+A LATE status record is written when the command is found late, and its
+order against the channel's dumps is free.
 
 5.4 Queue
 ---------
@@ -1163,7 +1166,8 @@ the error: the failed record, those in flight or queued, and those taken while
 the ring was disabled. Only a core reset clears it. The ring leaves the error
 state when firmware sets ``ENABLE`` again. It then waits until every write
 still owed a response has returned and carries on at its write pointer.
-``RING_STATUS.FULL`` is set when no record slot is free, counting records
+While firmware keeps a ring disabled, its writer waits as it does for a full
+ring. ``RING_STATUS.FULL`` is set when no record slot is free, counting records
 already accepted but not yet written. Setting ``ENABLE`` on a disabled ring
 leaves the pointers unchanged.
 Firmware writes the read pointer at any time, as a record-aligned value, to
