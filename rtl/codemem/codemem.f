@@ -1,0 +1,1 @@
+rtl/codemem/kg_codemem.sv

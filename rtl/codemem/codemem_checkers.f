@@ -1,0 +1,2 @@
+rtl/codemem/kg_codemem_checker.sv
+rtl/codemem/kg_codemem_binds.sv

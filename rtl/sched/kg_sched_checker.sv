@@ -1,0 +1,208 @@
+// ============================================================================
+// kg_sched_checker.sv : ownership, stage and record order assertions
+// ============================================================================
+
+module kg_sched_checker
+  import kg_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 128,
+    parameter int NUM_ENGINES  = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,
+
+    input logic [NUM_ENGINES-1:0]                dispatch_valid,
+    input logic [NUM_ENGINES-1:0]                dispatch_ready,
+    input logic [NUM_ENGINES-1:0][CHANNEL_W-1:0] dispatch_channel,
+    input logic [NUM_ENGINES-1:0]                writeback_valid,
+    input logic [NUM_ENGINES-1:0]                writeback_ready,
+    input logic [NUM_ENGINES-1:0][CHANNEL_W-1:0] writeback_channel,
+
+    input logic                 request_valid,
+    input logic                 request_ready,
+    input logic [CHANNEL_W-1:0] request_channel,
+    input logic                 answer_valid,
+    input logic                 answer_ready,
+    input logic [CHANNEL_W-1:0] answer_channel,
+
+    input logic                           ring_valid,
+    input logic                           ring_ready,
+    input logic [RECORD_BEATS*BEAT_W-1:0] ring_data,
+
+    input logic [NUM_ENGINES+1:0] source_ready
+);
+
+  localparam int CH_W = $clog2(NUM_CHANNELS);
+  localparam int OWNER_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
+  logic [NUM_ENGINES-1:0] dispatched;
+  logic [NUM_ENGINES-1:0] written_back;
+
+  assign dispatched   = dispatch_valid & dispatch_ready;
+  assign written_back = writeback_valid & writeback_ready;
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  // The engines drop their jobs at a timebase restart without write-backs,
+  // so the restart releases every channel here too.
+  logic [NUM_CHANNELS-1:0]              held_q;
+  logic [NUM_CHANNELS-1:0][OWNER_W-1:0] owner_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      held_q <= '0;
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (written_back[engine]) begin
+          held_q[CH_W'(writeback_channel[engine])] <= 1'b0;
+        end
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (dispatched[engine]) begin
+          held_q[CH_W'(dispatch_channel[engine])]  <= 1'b1;
+          owner_q[CH_W'(dispatch_channel[engine])] <= OWNER_W'(engine);
+        end
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        dispatched[engine] |-> !held_q[CH_W'(dispatch_channel[engine])])
+    else
+      $error(
+          "kg_sched_checker: channel %0d dispatched to engine %0d while held",
+          dispatch_channel[engine],
+          engine
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        written_back[engine] |-> (held_q[CH_W'(writeback_channel[engine])] &&
+                                  owner_q[CH_W'(writeback_channel[engine])] == OWNER_W'(engine)))
+    else
+      $error(
+          "kg_sched_checker: write-back of channel %0d from engine %0d it does not hold",
+          writeback_channel[engine],
+          engine
+      );
+
+    for (genvar other = engine + 1; other < NUM_ENGINES; other++) begin : gen_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (dispatched[engine] && dispatched[other]) |->
+          (dispatch_channel[engine] != dispatch_channel[other]))
+      else
+        $error(
+            "kg_sched_checker: channel %0d dispatched to two engines at once",
+            dispatch_channel[engine]
+        );
+    end
+
+    // Valid holds until the engine takes the block
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        (dispatch_valid[engine] && !dispatch_ready[engine]) |=>
+        (dispatch_valid[engine] && $stable(
+        dispatch_channel[engine]
+    )));
+  end
+
+  // ==========================================================================
+  // Stage requests
+  // ==========================================================================
+
+  logic [NUM_CHANNELS-1:0] outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      if (answer_valid && answer_ready) begin
+        outstanding_q[CH_W'(answer_channel)] <= 1'b0;
+      end
+      if (request_valid && request_ready) begin
+        outstanding_q[CH_W'(request_channel)] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_stage
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dispatched[engine] |-> !outstanding_q[CH_W'(dispatch_channel[engine])])
+    else
+      $error(
+          "kg_sched_checker: channel %0d dispatched with a stage request outstanding",
+          dispatch_channel[engine]
+      );
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (request_valid && request_ready) |-> !outstanding_q[CH_W'(request_channel)])
+  else $error("kg_sched_checker: second stage request for channel %0d", request_channel);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (answer_valid && answer_ready) |-> outstanding_q[CH_W'(answer_channel)])
+  else $error("kg_sched_checker: stage write for channel %0d without a request", answer_channel);
+
+  // ==========================================================================
+  // Dump order
+  // ==========================================================================
+
+  // Dumps of one channel leave in increasing epoch order. A channel-stop
+  // record ends the run, and the next start begins a new one.
+  logic [NUM_CHANNELS-1:0]              seen_q;
+  logic [NUM_CHANNELS-1:0][EPOCH_W-1:0] last_epoch_q;
+  logic                                 ring_taken;
+  logic [             3:0]              ring_kind;
+  logic [        CH_W-1:0]              ring_channel;
+  logic [     EPOCH_W-1:0]              ring_epoch;
+
+  assign ring_taken   = ring_valid && ring_ready;
+  assign ring_kind    = ring_data[3:0];
+  assign ring_channel = CH_W'(ring_data[12:6]);
+  assign ring_epoch   = ring_data[63:32];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (ring_taken) begin
+      if (ring_kind == REC_DUMP) begin
+        seen_q[ring_channel]       <= 1'b1;
+        last_epoch_q[ring_channel] <= ring_epoch;
+      end else if (ring_kind == REC_CHANNEL_STOP) begin
+        seen_q[ring_channel] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ring_taken && ring_kind == REC_DUMP && seen_q[ring_channel]) |->
+      (ring_epoch > last_epoch_q[ring_channel]))
+  else
+    $error(
+        "kg_sched_checker: dump of channel %0d epoch %0d after epoch %0d",
+        ring_channel,
+        ring_epoch,
+        last_epoch_q[ring_channel]
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ring_valid && !ring_ready) |=> (ring_valid && $stable(
+      ring_data
+  )));
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // No input is taken in reset. Registered valids are low from the second
+  // reset cycle on.
+  assert property (@(posedge clk) !rst_n |-> (source_ready == '0 && writeback_ready == '0))
+  else $error("kg_sched_checker: transfer taken in reset");
+
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |->
+      (dispatch_valid == '0 && !request_valid && !ring_valid))
+  else $error("kg_sched_checker: valid driven in reset");
+
+endmodule

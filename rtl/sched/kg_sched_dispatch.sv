@@ -1,0 +1,255 @@
+// ============================================================================
+// kg_sched_dispatch.sv : block check, merge and dispatch registers
+// ============================================================================
+
+module kg_sched_dispatch
+  import kg_pkg::*;
+  import kg_sched_pkg::*;
+#(
+    parameter int NUM_ENGINES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,
+
+    // Stage C
+    input logic                                                           c_valid,
+    input logic                                                           c_pass,
+    input logic       [                                    CHANNEL_W-1:0] c_channel,
+    input logic       [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] c_engine,
+    input loop_mode_e                                                     c_mode,
+    input logic                                                           c_loop_written,
+    input logic       [                                       BAND_W-1:0] c_band,
+    input logic       [                                BLOCK_INDEX_W-1:0] c_newest,
+    input logic       [                                BLOCK_INDEX_W-1:0] c_first,
+    input logic                                                           c_ring_valid,
+
+    // Context words of stage D
+    input cfg_words_t     cfg_rdata,
+    input chan_state_t    state_rdata,
+    input chan_update_t   command_rdata,
+    input chan_update_t   loop_rdata,
+    input slew_position_t slew_command_rdata,
+    input slew_position_t slew_loop_rdata,
+
+    input logic [(1 << BAND_W)-1:0]              complete_any,
+    input logic [(1 << BAND_W)-1:0][INDEX_W-1:0] tic_sample_any,
+    input logic [(1 << BAND_W)-1:0]              tic_valid_any,
+
+    // Decision of stage E
+    output logic                                                     e_dispatch,
+    output logic                                                     e_cancel,
+    output logic                                                     e_overrun,
+    output logic [                                    CHANNEL_W-1:0] e_channel,
+    output logic [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] e_engine,
+    output logic [                                        LAG_W-1:0] e_lag,
+
+    // Dispatch registers
+    input  logic         [NUM_ENGINES-1:0]                    dispatch_ready,
+    output logic         [NUM_ENGINES-1:0]                    out_valid,
+    output logic         [NUM_ENGINES-1:0][    CHANNEL_W-1:0] out_channel,
+    output logic         [NUM_ENGINES-1:0][BLOCK_INDEX_W-1:0] out_block,
+    output logic         [NUM_ENGINES-1:0]                    out_start,
+    output chan_cfg_t    [NUM_ENGINES-1:0]                    out_cfg,
+    output chan_state_t  [NUM_ENGINES-1:0]                    out_state,
+    output chan_update_t [NUM_ENGINES-1:0]                    out_update,
+    output logic         [NUM_ENGINES-1:0][      INDEX_W-1:0] out_tic_sample,
+    output logic         [NUM_ENGINES-1:0]                    out_tic_valid,
+
+    // What each engine was given, for its write-back
+    output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch,
+    output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch,
+    output logic       [NUM_ENGINES-1:0]              engine_mode_valid,
+    output loop_mode_e [NUM_ENGINES-1:0]              engine_mode
+);
+
+  localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
+  // ==========================================================================
+  // Stage D
+  // ==========================================================================
+
+  // The band comes from the channel flags in stage C, so that the RAM words
+  // of stage D go straight into the subtractors. A completion in stages D
+  // and E is added to the lag afterwards.
+  logic                            d_valid_q;
+  logic       [     CHANNEL_W-1:0] d_channel_q;
+  logic       [ENGINE_INDEX_W-1:0] d_engine_q;
+  loop_mode_e                      d_mode_q;
+  logic                            d_loop_written_q;
+  logic       [        BAND_W-1:0] d_band_q;
+  logic       [ BLOCK_INDEX_W-1:0] d_newest_q;
+  logic       [ BLOCK_INDEX_W-1:0] d_first_q;
+  logic                            d_ring_valid_q;
+  chan_cfg_t                       d_cfg;
+  logic       [ BLOCK_INDEX_W-1:0] d_block;
+  logic                            d_pulse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      d_valid_q <= 1'b0;
+    end else begin
+      d_valid_q <= c_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_valid) begin
+      d_channel_q      <= c_channel;
+      d_engine_q       <= c_engine;
+      d_mode_q         <= c_mode;
+      d_loop_written_q <= c_loop_written;
+      d_band_q         <= c_band;
+      d_newest_q       <= c_newest;
+      d_first_q        <= c_first;
+      d_ring_valid_q   <= c_ring_valid;
+    end
+  end
+
+  assign d_cfg   = cfg_decode(cfg_rdata);
+  assign d_block = state_rdata.next_sample[INDEX_W-1:BLOCK_SHIFT];
+  assign d_pulse = complete_any[d_band_q];
+
+  // Loop fields of the next boundary, in a mode that takes them
+  logic loop_epoch_match;
+  logic loop_mode_ok;
+
+  assign loop_epoch_match = (loop_rdata.epoch == state_rdata.epoch + 1'b1);
+  assign loop_mode_ok     = ((command_rdata.valid && command_rdata.loop_mode_valid) ?
+      (command_rdata.loop_mode == LOOP_TRACKING || command_rdata.loop_mode == LOOP_TONG) :
+      (d_mode_q == LOOP_TRACKING || d_mode_q == LOOP_TONG));
+
+  // ==========================================================================
+  // Stage E
+  // ==========================================================================
+
+  logic                                e_valid_q;
+  logic           [     CHANNEL_W-1:0] e_channel_q;
+  logic           [ENGINE_INDEX_W-1:0] e_engine_q;
+  chan_cfg_t                           e_cfg_q;
+  chan_state_t                         e_state_q;
+  chan_update_t                        e_command_q;
+  chan_update_t                        e_loop_q;
+  slew_position_t                      e_slew_command_q;
+  slew_position_t                      e_slew_loop_q;
+  logic                                e_loop_ok_q;
+  logic                                e_ring_valid_q;
+  logic                                e_pulse_q;
+  logic           [          PART_W:0] e_newest_low_q;
+  logic           [       UPPER_W-1:0] e_newest_high_q;
+  logic           [          PART_W:0] e_first_low_q;
+  logic           [       UPPER_W-1:0] e_first_high_q;
+  logic           [ BLOCK_INDEX_W-1:0] e_block_q;
+  logic           [       INDEX_W-1:0] e_tic_sample_q;
+  logic                                e_tic_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_valid_q) begin
+      e_channel_q      <= d_channel_q;
+      e_engine_q       <= d_engine_q;
+      e_cfg_q          <= d_cfg;
+      e_state_q        <= state_rdata;
+      e_command_q      <= command_rdata;
+      e_loop_q         <= loop_rdata;
+      e_slew_command_q <= slew_command_rdata;
+      e_slew_loop_q    <= slew_loop_rdata;
+      e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok;
+      e_ring_valid_q   <= d_ring_valid_q;
+      e_pulse_q        <= d_pulse;
+      e_newest_low_q   <= {1'b0, d_newest_q[PART_W-1:0]} - {1'b0, d_block[PART_W-1:0]};
+      e_newest_high_q  <= d_newest_q[BLOCK_INDEX_W-1:PART_W];
+      e_first_low_q    <= {1'b0, d_block[PART_W-1:0]} - {1'b0, d_first_q[PART_W-1:0]};
+      e_first_high_q   <= d_first_q[BLOCK_INDEX_W-1:PART_W];
+      e_block_q        <= d_block;
+      e_tic_sample_q   <= tic_sample_any[d_band_q];
+      e_tic_valid_q    <= tic_valid_any[d_band_q];
+    end
+  end
+
+  // Distances and decision
+  logic [BLOCK_INDEX_W-1:0] distance;
+  logic [BLOCK_INDEX_W-1:0] from_first;
+  logic                     complete;
+  logic                     overrun;
+  logic                     behind_first;
+  logic [        LAG_W-1:0] lag_saturated;
+  logic                     e_pulse;
+
+  assign distance = finish_distance(
+      e_newest_low_q, e_newest_high_q, e_block_q[BLOCK_INDEX_W-1:PART_W]
+  );
+  assign from_first = finish_distance(
+      e_first_low_q, e_block_q[BLOCK_INDEX_W-1:PART_W], e_first_high_q
+  );
+
+  assign complete = e_ring_valid_q && !distance[BLOCK_INDEX_W-1];
+  assign behind_first = from_first[BLOCK_INDEX_W-1];
+  assign overrun = complete && (behind_first || (distance > BLOCK_INDEX_W'(LAG_INTACT)));
+  assign lag_saturated = e_ring_valid_q ? saturate(distance) : LAG_MIN;
+  assign e_pulse = (complete_any[e_cfg_q.band] || e_pulse_q) && e_ring_valid_q;
+
+  assign e_dispatch = e_valid_q && complete && !overrun;
+  assign e_cancel = e_valid_q && !complete;
+  assign e_overrun = e_valid_q && overrun;
+  assign e_channel = e_channel_q;
+  assign e_engine = e_engine_q;
+  assign e_lag = lag_saturated - LAG_W'(e_dispatch) + LAG_W'(e_pulse);
+
+  // Stage merge
+  chan_update_t merged;
+
+  kg_sched_merge merge_inst (
+      .command     (e_command_q),
+      .loop        (e_loop_q),
+      .slew_command(e_slew_command_q),
+      .slew_loop   (e_slew_loop_q),
+      .loop_ok     (e_loop_ok_q),
+      .merged      (merged)
+  );
+
+  // ==========================================================================
+  // Dispatch registers
+  // ==========================================================================
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_dispatch
+    logic load;
+
+    assign load = e_dispatch && (e_engine_q == ENGINE_INDEX_W'(engine));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        out_valid[engine] <= 1'b0;
+      end else if (load) begin
+        out_valid[engine] <= 1'b1;
+      end else if (dispatch_ready[engine]) begin
+        out_valid[engine] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        out_channel[engine]       <= e_channel_q;
+        out_block[engine]         <= e_block_q;
+        out_start[engine]         <= !e_state_q.started;
+        out_cfg[engine]           <= e_cfg_q;
+        out_state[engine]         <= e_state_q;
+        out_update[engine]        <= merged;
+        out_tic_sample[engine]    <= e_tic_sample_q;
+        out_tic_valid[engine]     <= e_tic_valid_q;
+        engine_epoch[engine]      <= merged.epoch;
+        engine_next_epoch[engine] <= merged.epoch + 1'b1;
+        engine_mode_valid[engine] <= merged.loop_mode_valid;
+        engine_mode[engine]       <= merged.loop_mode;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,204 @@
+// ============================================================================
+// kg_sched_pkg.sv : scheduler words, records and helper types
+// ============================================================================
+
+package kg_sched_pkg;
+  import kg_pkg::*;
+
+  // ==========================================================================
+  // Channel window words
+  // ==========================================================================
+
+  localparam int CFG_WORDS = 26;
+  localparam int CFG_W = CFG_WORDS * 32;
+  localparam int WORD_STATE = 32;
+  localparam int WORD_EPOCH = 33;
+  localparam int WORD_CODE_RATE = 34;
+  localparam int WORD_CARRIER_RATE = 35;
+
+  localparam int WORD_CTRL = 0;
+  localparam int WORD_CODE = 1;
+  localparam int WORD_SECONDARY = 2;
+  localparam int WORD_SECONDARY_DATA = 3;
+  localparam int WORD_PILOT_LFSR1 = 4;
+  localparam int WORD_PILOT_INIT1 = 5;
+  localparam int WORD_PILOT_LFSR2 = 6;
+  localparam int WORD_PILOT_INIT2 = 7;
+  localparam int WORD_DATA_LFSR1 = 8;
+  localparam int WORD_DATA_INIT1 = 9;
+  localparam int WORD_DATA_LFSR2 = 10;
+  localparam int WORD_DATA_INIT2 = 11;
+  localparam int WORD_PILOT_BASE = 12;
+  localparam int WORD_DATA_BASE = 13;
+  localparam int WORD_TAPS_EARLY = 14;
+  localparam int WORD_TAPS_LATE = 15;
+  localparam int WORD_START_FRACTION = 16;
+  localparam int WORD_START_CHIP = 17;
+  localparam int WORD_START_CARRIER = 18;
+  localparam int WORD_START_CYCLES = 19;
+  localparam int WORD_START_CODE_RATE = 20;
+  localparam int WORD_START_CARRIER_RATE = 21;
+  localparam int WORD_AIDING = 22;
+  localparam int WORD_TONG = 23;
+  localparam int WORD_TONG_THRESHOLD = 24;
+  localparam int WORD_BUMP = 25;
+
+  typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
+
+  // Writable bits of each configuration word, reserved bits clear
+  function automatic logic [31:0] cfg_mask(input int word);
+    case (word)
+      WORD_CTRL:                                                            return 32'h00FF_03FF;
+      WORD_CODE:                                                            return 32'h00FF_3FFF;
+      WORD_SECONDARY:                                                       return 32'h0FFF_FFFF;
+      WORD_SECONDARY_DATA:                                                  return 32'h0000_0FFF;
+      WORD_PILOT_LFSR1, WORD_PILOT_LFSR2, WORD_DATA_LFSR1, WORD_DATA_LFSR2: return 32'h3FFF_3FFF;
+      WORD_PILOT_INIT1, WORD_PILOT_INIT2, WORD_DATA_INIT1, WORD_DATA_INIT2: return 32'h0000_3FFF;
+      WORD_PILOT_BASE, WORD_DATA_BASE:                                      return 32'h0007_FFFF;
+      WORD_START_CHIP:                                                      return 32'hFF7F_3FFF;
+      WORD_BUMP:                                                            return 32'h0000_00FF;
+      default:                                                              return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function automatic chan_cfg_t cfg_decode(input cfg_words_t words);
+    chan_cfg_t cfg;
+    cfg.band                    = words[WORD_CTRL][1:0];
+    cfg.pilot.memory            = words[WORD_CTRL][2];
+    cfg.data.memory             = words[WORD_CTRL][3];
+    cfg.data_enable             = words[WORD_CTRL][4];
+    cfg.modulation              = modulation_e'(words[WORD_CTRL][6:5]);
+    cfg.loop_mode               = loop_mode_e'(words[WORD_CTRL][8:7]);
+    cfg.dump_enable             = words[WORD_CTRL][9];
+    cfg.bandwidth               = words[WORD_CTRL][23:16];
+    cfg.length                  = words[WORD_CODE][13:0];
+    cfg.periods                 = words[WORD_CODE][23:16];
+    cfg.pilot.lfsr1.feedback    = words[WORD_PILOT_LFSR1][13:0];
+    cfg.pilot.lfsr1.output_mask = words[WORD_PILOT_LFSR1][29:16];
+    cfg.pilot.lfsr1.init        = words[WORD_PILOT_INIT1][13:0];
+    cfg.pilot.lfsr2.feedback    = words[WORD_PILOT_LFSR2][13:0];
+    cfg.pilot.lfsr2.output_mask = words[WORD_PILOT_LFSR2][29:16];
+    cfg.pilot.lfsr2.init        = words[WORD_PILOT_INIT2][13:0];
+    cfg.pilot.base              = words[WORD_PILOT_BASE][18:0];
+    cfg.pilot.secondary_length  = words[WORD_SECONDARY][7:0];
+    cfg.pilot.secondary_word    = words[WORD_SECONDARY][27:16];
+    cfg.data.lfsr1.feedback     = words[WORD_DATA_LFSR1][13:0];
+    cfg.data.lfsr1.output_mask  = words[WORD_DATA_LFSR1][29:16];
+    cfg.data.lfsr1.init         = words[WORD_DATA_INIT1][13:0];
+    cfg.data.lfsr2.feedback     = words[WORD_DATA_LFSR2][13:0];
+    cfg.data.lfsr2.output_mask  = words[WORD_DATA_LFSR2][29:16];
+    cfg.data.lfsr2.init         = words[WORD_DATA_INIT2][13:0];
+    cfg.data.base               = words[WORD_DATA_BASE][18:0];
+    cfg.data.secondary_length   = words[WORD_SECONDARY][15:8];
+    cfg.data.secondary_word     = words[WORD_SECONDARY_DATA][11:0];
+    cfg.aiding                  = words[WORD_AIDING];
+    cfg.tong                    = words[WORD_TONG];
+    cfg.tong_threshold          = words[WORD_TONG_THRESHOLD];
+    cfg.bump_limit              = words[WORD_BUMP][7:0];
+    return cfg;
+  endfunction
+
+  // Tap offsets in context order: VE, E, L, VL
+  function automatic logic [TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] taps_decode(input logic [31:0] early,
+                                                                           input logic [31:0] late);
+    return {late[31:16], late[15:0], early[31:16], early[15:0]};
+  endfunction
+
+  // ==========================================================================
+  // Sub-band limits
+  // ==========================================================================
+
+  function automatic logic [9:0] min_epoch_chips(input logic [BAND_W-1:0] band);
+    return (band == BAND_G1) ? 10'(MIN_EPOCH_CHIPS_G1) : 10'(MIN_EPOCH_CHIPS_L1);
+  endfunction
+
+  function automatic logic [31:0] max_code_rate(input logic [BAND_W-1:0] band);
+    return (band == BAND_G1) ? 32'h4000_0000 : 32'h8000_0000;
+  endfunction
+
+  // ==========================================================================
+  // Slew and stop types
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CODE_LENGTH_W-1:0] chip;
+    logic [PERIOD_W-1:0]      period;
+    logic                     lengthened;
+    logic [7:0]               fraction;
+    component_state_t         pilot;
+    component_state_t         data;
+  } slew_position_t;
+
+  typedef enum logic [1:0] {
+    HALT_COMMAND  = 2'd0,
+    HALT_OVERRUN  = 2'd1,
+    HALT_TIMEBASE = 2'd2
+  } halt_e;
+
+  localparam logic [7:0] REASON_COMMAND = 8'd1;
+  localparam logic [7:0] REASON_OVERRUN = 8'd2;
+  localparam logic [7:0] REASON_TIMEBASE = 8'd3;
+  localparam logic [7:0] REASON_CONFIG = 8'd5;
+
+  localparam int RECORD_W = RECORD_BEATS * BEAT_W;
+
+  function automatic logic [RECORD_W-1:0] stop_record(
+      input logic [BAND_W-1:0] band, input logic [CHANNEL_W-1:0] channel, input logic [7:0] reason,
+      input logic [EPOCH_W-1:0] epoch, input logic [INDEX_W-1:0] next_sample);
+    logic [RECORD_W-1:0] record;
+    record         = '0;
+    record[3:0]    = REC_CHANNEL_STOP;
+    record[5:4]    = band;
+    record[12:6]   = channel;
+    record[23:16]  = reason;
+    record[95:64]  = epoch;
+    record[159:96] = next_sample;
+    return record;
+  endfunction
+
+  // Blocks between the newest complete block and a channel's next block,
+  // saturated. Negative means the next block is not complete yet.
+  localparam int LAG_W = 8;
+  localparam int LAG_BEHIND = 4;
+  localparam int LAG_INTACT = INTACT_BLOCKS - 1;
+  localparam logic [LAG_W-1:0] LAG_MIN = {1'b1, {(LAG_W - 1) {1'b0}}};
+  localparam logic [LAG_W-1:0] LAG_MAX = {1'b0, {(LAG_W - 1) {1'b1}}};
+
+  // ==========================================================================
+  // Block distances
+  // ==========================================================================
+
+  localparam int PART_W = BLOCK_INDEX_W / 3;
+  localparam int UPPER_W = BLOCK_INDEX_W - PART_W;
+
+  // The 54-bit block distances are taken in three parts. The low part is
+  // subtracted in stage D, and the two upper parts in stage E side by side,
+  // each with and without a borrow, so no stage holds more than 18 bits of
+  // carry chain.
+  function automatic logic [BLOCK_INDEX_W-1:0] finish_distance(
+      input logic [PART_W:0] low, input logic [UPPER_W-1:0] minuend,
+      input logic [UPPER_W-1:0] subtrahend);
+    logic [PART_W:0] middle_plain;
+    logic [PART_W:0] middle_borrow;
+    logic [PART_W:0] middle;
+    logic [UPPER_W-PART_W-1:0] top_plain;
+    logic [UPPER_W-PART_W-1:0] top_borrow;
+    logic [UPPER_W-PART_W-1:0] top;
+
+    middle_plain  = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
+    middle_borrow = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]} - 1'b1;
+    middle        = low[PART_W] ? middle_borrow : middle_plain;
+    top_plain     = minuend[UPPER_W-1:PART_W] - subtrahend[UPPER_W-1:PART_W];
+    top_borrow    = minuend[UPPER_W-1:PART_W] - subtrahend[UPPER_W-1:PART_W] - 1'b1;
+    top           = middle[PART_W] ? top_borrow : top_plain;
+    return {top, middle[PART_W-1:0], low[PART_W-1:0]};
+  endfunction
+
+  function automatic logic [LAG_W-1:0] saturate(input logic [BLOCK_INDEX_W-1:0] value);
+    if (value[BLOCK_INDEX_W-1:LAG_W-1] == '0 || value[BLOCK_INDEX_W-1:LAG_W-1] == '1) begin
+      return value[LAG_W-1:0];
+    end
+    return value[BLOCK_INDEX_W-1] ? LAG_MIN : LAG_MAX;
+  endfunction
+
+endpackage

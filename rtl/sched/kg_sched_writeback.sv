@@ -1,0 +1,132 @@
+// ============================================================================
+// kg_sched_writeback.sv : write-back arbitration and follow-up requests
+// ============================================================================
+
+module kg_sched_writeback
+  import kg_pkg::*;
+  import kg_sched_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 128,
+    parameter int NUM_ENGINES  = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic take_enable,
+
+    input  logic        [NUM_ENGINES-1:0]                writeback_valid,
+    output logic        [NUM_ENGINES-1:0]                writeback_ready,
+    input  logic        [NUM_ENGINES-1:0][CHANNEL_W-1:0] writeback_channel,
+    input  chan_state_t [NUM_ENGINES-1:0]                writeback_state,
+    input  logic        [NUM_ENGINES-1:0]                writeback_boundary,
+    input  logic        [NUM_ENGINES-1:0]                writeback_update_used,
+    input  logic        [NUM_ENGINES-1:0]                writeback_stopped,
+    input  logic        [NUM_ENGINES-1:0]                writeback_overrun,
+
+    input logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch,
+    input logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch,
+    input logic       [ NUM_ENGINES-1:0]              engine_mode_valid,
+    input loop_mode_e [ NUM_ENGINES-1:0]              engine_mode,
+    input loop_mode_e [NUM_CHANNELS-1:0]              channel_mode,
+
+    output logic                           taken,
+    output logic           [CHANNEL_W-1:0] channel,
+    output chan_state_t                    state,
+    output logic                           boundary,
+    output logic                           stopped,
+    output logic                           overrun,
+    output loop_mode_e                     mode_after,
+    output logic                           request,
+    output stage_request_e                 request_kind,
+    output logic           [  EPOCH_W-1:0] request_epoch
+);
+
+  localparam int CH_W = $clog2(NUM_CHANNELS);
+  localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
+  // ==========================================================================
+  // Round robin
+  // ==========================================================================
+
+  logic [   NUM_ENGINES-1:0] grant;
+  logic [   NUM_ENGINES-1:0] last_grant_q;
+  logic [ENGINE_INDEX_W-1:0] engine;
+  logic                      update_used;
+
+  always_comb begin
+    logic [2*NUM_ENGINES-1:0] doubled;
+    logic [2*NUM_ENGINES-1:0] mask;
+    logic                     found;
+
+    grant = '0;
+    mask  = {2 * NUM_ENGINES{1'b1}};
+    found = 1'b0;
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      if (last_grant_q[index]) begin
+        mask = (2 * NUM_ENGINES)'({NUM_ENGINES{1'b1}}) << (index + 1);
+      end
+    end
+    doubled = {writeback_valid, writeback_valid} & mask;
+    for (int index = 0; index < 2 * NUM_ENGINES; index++) begin
+      if (!found && doubled[index]) begin
+        grant[index%NUM_ENGINES] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    if (!rst_n || !take_enable) begin
+      grant = '0;
+    end
+  end
+
+  always_comb begin
+    engine = '0;
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      if (grant[index]) begin
+        engine = ENGINE_INDEX_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_grant_q <= '0;
+    end else if (grant != '0) begin
+      last_grant_q <= grant;
+    end
+  end
+
+  assign writeback_ready = grant;
+  assign taken = grant != '0;
+  assign channel = writeback_channel[engine];
+  assign state = writeback_state[engine];
+  assign boundary = writeback_boundary[engine];
+  assign update_used = writeback_update_used[engine];
+  assign stopped = writeback_stopped[engine];
+  assign overrun = writeback_overrun[engine];
+
+  assign mode_after = (update_used && engine_mode_valid[engine]) ? engine_mode[engine] :
+      channel_mode[CH_W'(channel)];
+
+  // ==========================================================================
+  // Follow-up request
+  // ==========================================================================
+
+  // An empty stage is not used by the engine, so when its epoch has begun
+  // the stage is asked for the epoch after it. This also covers the start
+  // epoch.
+  always_comb begin
+    request       = 1'b0;
+    request_kind  = STAGE_APPLIED;
+    request_epoch = engine_epoch[engine];
+    if (!overrun && !stopped) begin
+      if (update_used) begin
+        request = 1'b1;
+      end else if (state.epoch == engine_epoch[engine]) begin
+        request       = 1'b1;
+        request_kind  = STAGE_NEXT;
+        request_epoch = engine_next_epoch[engine];
+      end
+    end
+  end
+
+endmodule

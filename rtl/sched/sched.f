@@ -1,0 +1,11 @@
+rtl/sched/kg_sched_pkg.sv
+rtl/sched/kg_sched_positioner.sv
+rtl/sched/kg_sched_control.sv
+rtl/sched/kg_sched_window.sv
+rtl/sched/kg_sched_pick.sv
+rtl/sched/kg_sched_merge.sv
+rtl/sched/kg_sched_dispatch.sv
+rtl/sched/kg_sched_writeback.sv
+rtl/sched/kg_sched_dump_queue.sv
+rtl/sched/kg_sched_occupancy.sv
+rtl/sched/kg_sched.sv
