@@ -6,4 +6,6 @@
 -f rtl/regs/regs.f
 -f rtl/dma/dma.f
 -f rtl/cmdq/cmdq.f
+-f rtl/sched/sched.f
+-f rtl/codemem/codemem.f
 rtl/top/kg_top.sv

@@ -6,3 +6,5 @@
 -f rtl/regs/regs_checkers.f
 -f rtl/dma/dma_checkers.f
 -f rtl/cmdq/cmdq_checkers.f
+-f rtl/sched/sched_checkers.f
+-f rtl/codemem/codemem_checkers.f

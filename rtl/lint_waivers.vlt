@@ -39,6 +39,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_stage.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_ring_read.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_record.sv" -match "*'ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'req_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_dispatch.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_loop_stage.sv" -match "*'ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_writeback.sv" -match "*'ready'*"
+
+// Write-back TIC flag
+// The scheduler learns of TIC latches from the records, so the flag is not
+// read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_writeback.sv" -match "*'tic_latched'*"
 
 // Raw sample start flag
 // The front end restarts on the timebase pulse. The flag is kept for the
@@ -48,3 +56,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_raw_sample.sv" -match "*'fi
 // Reserved command bits
 // Bits [23:15] of command word 0 are reserved and ignored by the queue.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_command.sv" -match "*'req_command'*"
+
+// Channel numbers in small builds
+// Channel numbers are seven bits in every build. A build of fewer channels
+// indexes its context RAMs with the low bits only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kg_sched.sv" -match "*Bits of signal are not used: '*channel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_loop_stage.sv" -match "*Bits of signal are not used: 'channel'*"

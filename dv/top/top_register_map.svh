@@ -492,11 +492,15 @@ task automatic test_register_map();
   longint unsigned reset_cycle;
 
   build_register_table();
+  // Engine totals count from the core reset release, which comes before the
+  // end of the longer ADC reset
   fork
-    reset_core(20);
+    begin
+      reset_core(20);
+      reset_cycle = u_watchdog.cycles;
+    end
     reset_adc(6);
   join
-  reset_cycle = u_watchdog.cycles;
   $display("tb_top: %0d registers in the table", register_table.size());
 
   check_reset_values(reset_cycle);

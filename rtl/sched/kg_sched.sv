@@ -27,6 +27,8 @@ module kg_sched
     kg_if_record.sink   queue_records,
     kg_if_record.source dump_ring,
 
+    output logic [NUM_CHANNELS-1:0][BAND_W-1:0] channel_band,
+
     output sched_status_t status,
     input  logic          engine_clear,
     output logic          overrun_event,
@@ -223,6 +225,15 @@ module kg_sched
   logic                           cfg_write_valid;
   logic           [CHANNEL_W-1:0] cfg_write_channel;
   cfg_words_t                     cfg_write_data;
+
+  // Band of every channel, for the command queue's rate check
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      channel_band <= '0;
+    end else if (cfg_write_valid && int'(cfg_write_channel) < NUM_CHANNELS) begin
+      channel_band[cfg_write_channel] <= cfg_write_data[0][BAND_W-1:0];
+    end
+  end
   logic                           state_write_enable;
   logic           [     CH_W-1:0] state_write_address;
   chan_state_t                    state_write_data;

@@ -296,12 +296,22 @@ module kg_top
   );
 
   // ==========================================================================
-  // Command queue
+  // Command queue and scheduler
   // ==========================================================================
 
   kg_if_stage stage ();
-  logic [8:0]  command_level;
-  logic [31:0] command_refused;
+  kg_if_loop_stage loop_stage ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) queue_records ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) engine_dumps[NUM_ENGINES] ();
+  kg_if_dispatch dispatch[NUM_ENGINES] ();
+  kg_if_writeback writeback[NUM_ENGINES] ();
+  kg_if_codemem codemem_client[NUM_ENGINES+1] ();
+
+  logic [NUM_CHANNELS-1:0][BAND_W-1:0] channel_band;
+  logic [NUM_ENGINES-1:0]              engine_busy;
+  logic [8:0]                          command_level;
+  logic [31:0]                         command_refused;
+  sched_status_t                       sched_state;
 
   kg_cmdq #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -311,50 +321,88 @@ module kg_top
       .timebase    (timebase),
       .command     (command),
       .stage       (stage),
-      .records     (dump_records),
-      .channel_band('0),
+      .records     (queue_records),
+      .channel_band(channel_band),
       .level       (command_level),
       .refused     (command_refused)
+  );
+
+  kg_sched #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
+  ) u_sched (
+      .clk           (core_clk),
+      .rst_n         (core_rst_n),
+      .timebase      (timebase),
+      .ring_status   (ring_status),
+      .channel_window(channel_window),
+      .stage         (stage),
+      .loop_stage    (loop_stage),
+      .dispatch      (dispatch),
+      .writeback     (writeback),
+      .engine_busy   (engine_busy),
+      .engine_dumps  (engine_dumps),
+      .queue_records (queue_records),
+      .dump_ring     (dump_records),
+      .channel_band  (channel_band),
+      .status        (sched_state),
+      .engine_clear  (engine_clear),
+      .overrun_event (overrun_event),
+      .tic_sample    ('0),
+      .tic_valid     ('0)
+  );
+
+  always_comb begin
+    sched_status                 = sched_state;
+    sched_status.command_level   = command_level;
+    sched_status.command_refused = command_refused;
+  end
+
+  kg_codemem #(
+      .NUM_CLIENTS(NUM_ENGINES + 1)
+  ) u_codemem (
+      .clk   (core_clk),
+      .rst_n (core_rst_n),
+      .client(codemem_client),
+      .load  (codemem_load)
   );
 
   // ==========================================================================
   // Units not built yet
   // ==========================================================================
 
-  // The scheduler, engines, loop, acquisition and time are absent. A START
-  // waits at the head of its channel's list, the channel window answers with
-  // an error, and the other record streams stay idle.
-  logic window_pending;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_n) begin
-      window_pending <= 1'b0;
-    end else begin
-      window_pending <= channel_window.req_valid && channel_window.req_ready;
-    end
+  // The engines, loop, acquisition and time are absent. Blocks are never
+  // taken, the loop stage stays idle and the acquisition replica never reads.
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_idle
+    assign dispatch[engine].ready         = 1'b0;
+    assign writeback[engine].valid        = 1'b0;
+    assign writeback[engine].channel      = '0;
+    assign writeback[engine].state        = '0;
+    assign writeback[engine].boundary     = 1'b0;
+    assign writeback[engine].update_used  = 1'b0;
+    assign writeback[engine].stopped      = 1'b0;
+    assign writeback[engine].overrun      = 1'b0;
+    assign writeback[engine].tic_latched  = 1'b0;
+    assign engine_dumps[engine].valid     = 1'b0;
+    assign engine_dumps[engine].data      = '0;
+    assign engine_busy[engine]            = 1'b0;
+    assign engine_read[engine].req_valid  = 1'b0;
+    assign engine_read[engine].req_band   = '0;
+    assign engine_read[engine].req_word   = '0;
+    assign codemem_client[engine].req_valid = 1'b0;
+    assign codemem_client[engine].req_write = 1'b0;
+    assign codemem_client[engine].req_addr  = '0;
+    assign codemem_client[engine].req_wdata = '0;
   end
 
-  assign stage.req_valid            = 1'b0;
-  assign stage.req_kind             = STAGE_NEXT;
-  assign stage.req_channel          = '0;
-  assign stage.req_epoch            = '0;
-  assign stage.stage_ready          = 1'b1;
-  assign stage.start_ready          = 1'b0;
-  assign stage.start_done           = 1'b0;
-  assign stage.start_ok             = 1'b0;
+  assign codemem_client[NUM_ENGINES].req_valid = 1'b0;
+  assign codemem_client[NUM_ENGINES].req_write = 1'b0;
+  assign codemem_client[NUM_ENGINES].req_addr  = '0;
+  assign codemem_client[NUM_ENGINES].req_wdata = '0;
 
-  assign channel_window.req_ready   = !window_pending;
-  assign channel_window.rsp_valid   = window_pending;
-  assign channel_window.rsp_rdata   = '0;
-  assign channel_window.rsp_error   = 1'b1;
-
-  always_comb begin
-    sched_status                 = '0;
-    sched_status.command_level   = command_level;
-    sched_status.command_refused = command_refused;
-  end
-
-  assign overrun_event              = 1'b0;
+  assign loop_stage.valid           = 1'b0;
+  assign loop_stage.channel         = '0;
+  assign loop_stage.update          = '0;
 
   assign measure_records.valid      = 1'b0;
   assign measure_records.data       = '0;
@@ -362,17 +410,7 @@ module kg_top
   assign acq_records.data           = '0;
   assign snapshot_records.valid     = 1'b0;
   assign snapshot_records.data      = '0;
-
-  assign codemem_load.req_ready     = 1'b1;
-  assign codemem_load.rsp_valid     = 1'b0;
-  assign codemem_load.rsp_rdata     = '0;
   assign snapshot_load_ready        = 1'b1;
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_idle
-    assign engine_read[engine].req_valid = 1'b0;
-    assign engine_read[engine].req_band  = '0;
-    assign engine_read[engine].req_word  = '0;
-  end
 
   assign acq_read.req_valid         = 1'b0;
   assign acq_read.req_band          = '0;

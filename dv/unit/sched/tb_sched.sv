@@ -93,6 +93,8 @@ module tb_sched #(
   logic          [      BANDS-1:0][INDEX_W-1:0] tic_sample;
   logic          [      BANDS-1:0]              tic_valid;
 
+  logic [NUM_CHANNELS-1:0][BAND_W-1:0] channel_band;
+
   kg_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ENGINES (NUM_ENGINES),
@@ -111,6 +113,7 @@ module tb_sched #(
       .engine_dumps  (engine_dumps),
       .queue_records (queue_records),
       .dump_ring     (dump_ring),
+      .channel_band  (channel_band),
       .status        (status),
       .engine_clear  (engine_clear),
       .overrun_event (overrun_event),
