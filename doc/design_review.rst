@@ -16,9 +16,11 @@ fourteen were held for the plan, and each fix is part of the design in
 ``doc/architecture.rst``. Rows 1 to 8 come from the first review and rows 9
 to 14 from the second.
 
-Every finding has a covering test, to be run by ``make test``. The tests
-are planned and have not run yet, so each Status reads planned. The
-findings are listed in the following table.
+Every finding has a covering test, run by ``make test``. Status reads
+passing where the named rows pass today, known failure where a row exists
+but is listed among the README's known issues, and planned where the unit
+that the test needs is not built yet. The findings are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +51,8 @@ findings are listed in the following table.
      - Separate command and loop stage RAMs with a valid bit per field,
        merged at dispatch. Command fields win, and loop fields apply only
        when the epoch's mode is tracking or Tong search.
-     - ``top_stage_merge``
-     - planned
+     - ``sched_all_e4`` (merge precedence), ``top_stage_merge`` (planned)
+     - passing in the unit
    * - 3
      - A channel handed over with a start sample after the TIC sample was
        pending but never latched or stopped. The TIC never completed, and
@@ -69,8 +71,8 @@ findings are listed in the following table.
      - The intact window is ``B_b - 6`` to ``B_b``. The slot tag changes
        with the first word of a new block and is checked at the end of each
        block read.
-     - ``ring_slot_tag``, ``top_overrun``
-     - planned
+     - ``ring_engines2`` (slot check against a read in progress), ``sched_all_e4`` (window edge), ``top_overrun`` (planned)
+     - passing in the units
    * - 5
      - A forward slew at an epoch boundary shortened that epoch, so an epoch
        of 1,024 samples could end twice in one block, and a slew of more
@@ -79,16 +81,16 @@ findings are listed in the following table.
      - With ``s = q L + r``, the chip index becomes ``r`` and the secondary
        index moves by ``q`` modulo its length. An epoch left below the
        minimum length is lengthened by one epoch length (see also row 9).
-     - ``sched_slew``, ``top_slew_wrap``
-     - planned
+     - ``sched_all_e4`` (positioner), ``top_channel_slew_wrap``
+     - passing in the unit, known failure at the top
    * - 6
      - The two-cycle channel pick read the ready vector before the previous
        pick had set its held bit, so two engines that went idle in
        consecutive cycles could both take one channel.
      - Data corruption
      - A channel is marked held in the cycle it is picked.
-     - ``sched_four_engine_pick``
-     - planned
+     - ``sched_all_e4``, ``sched_all_e4_ch16``
+     - passing
    * - 7
      - Commands queued for a channel that then stopped (STOP, overrun or
        timebase restart) were never retired. The commands for its restart
@@ -97,8 +99,8 @@ findings are listed in the following table.
      - Hang
      - On any stop, each queued command of the channel is retired with the
        status STOPPED. The epoch-order check restarts with each START.
-     - ``top_queue_retire``
-     - planned
+     - ``cmdq_seed1``, ``top_channel_queue_retire``
+     - passing in the unit, known failure at the top
    * - 8
      - The code-memory port was budgeted at a quarter busy with four
        engines, but with 64-bit words it was near 64% before acquisition
@@ -106,8 +108,8 @@ findings are listed in the following table.
      - Minor
      - The code memory is 4,096 x 128, and DMA loads take at most one cycle
        in four.
-     - ``top_codemem_load``
-     - planned
+     - ``sched_codemem``, ``top_load``, ``top_codemem_load`` (planned)
+     - passing in part
    * - 9
      - After a slew the epoch kept ``M L - r`` chips, which moves later
        epoch ends off the data-bit grid after a backward slew or one that
@@ -117,8 +119,8 @@ findings are listed in the following table.
      - Wrong result
      - The epoch keeps ``M L - (s mod M L)`` chips, and is lengthened by
        ``M L`` when that is below the sub-band's minimum epoch length.
-     - ``top_slew_backward_bit_grid``
-     - planned
+     - ``sched_all_e4`` (positioner), ``top_channel_slew_wrap``
+     - passing in the unit, known failure at the top
    * - 10
      - The context held only the 32-bit carrier fraction. A TIC latch gave
        no whole cycles, so the carrier phase accumulated between two TICs
@@ -142,7 +144,7 @@ findings are listed in the following table.
        count. An ADC reset drops the acknowledge and is handled as a
        timebase restart.
      - ``ingest_restart_short_reset``
-     - planned
+     - passing
    * - 12
      - The 512-chip minimum epoch refused a 1 ms G1 epoch of 511 chips,
        although at the G1 code rate that epoch spans about 10,000 samples.
