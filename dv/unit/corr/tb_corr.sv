@@ -1,0 +1,874 @@
+// ============================================================================
+// tb_corr.sv : correlator engine testbench against the C channel reference
+// ============================================================================
+
+module tb_corr;
+  timeunit 1ns; timeprecision 1ps;
+  import kg_pkg::*;
+
+  parameter int NUM_LANES = 8;
+
+  localparam int CHANNELS = 4;
+  localparam int CYCLE_BUDGET = 400000;
+  localparam int RECORD_WORDS = 16;
+  localparam int STATE_WORDS = 48;
+  localparam int UPDATE_WORDS = 24;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  import "DPI-C" function void cref_seed(input int seed);
+  import "DPI-C" function int cref_sample(
+    input int band,
+    input longint index
+  );
+  import "DPI-C" function int unsigned cref_codemem(
+    input int word,
+    input int part
+  );
+  import "DPI-C" function void cref_channel(
+    input int ch,
+    input int band,
+    input int length,
+    input int periods,
+    input int modulation,
+    input int data_enable,
+    input int dump_enable
+  );
+  import "DPI-C" function void cref_component(
+    input int ch,
+    input int which,
+    input int memory,
+    input int feedback1,
+    input int output1,
+    input int init1,
+    input int feedback2,
+    input int output2,
+    input int init2,
+    input int base,
+    input int secondary_length,
+    input int secondary_word
+  );
+  import "DPI-C" function void cref_start(
+    input int ch,
+    input longint n0,
+    input int e0,
+    input int period,
+    input int chip,
+    input int secondary,
+    input int unsigned fraction,
+    input int unsigned carrier_phase,
+    input int carrier_cycles,
+    input int unsigned code_rate,
+    input int carrier_rate,
+    input int ve,
+    input int e,
+    input int l,
+    input int vl
+  );
+  import "DPI-C" function void cref_command(
+    input int ch,
+    input int epoch,
+    input int kind,
+    input longint value
+  );
+  import "DPI-C" function void cref_tic(
+    input int ch,
+    input longint sample
+  );
+  import "DPI-C" function int cref_run(
+    input int ch,
+    input longint end_sample
+  );
+  import "DPI-C" function int cref_pop(
+    input int ch,
+    output int unsigned words[RECORD_WORDS]
+  );
+  import "DPI-C" function int cref_flags(input int ch);
+  import "DPI-C" function void cref_state(
+    input int ch,
+    output int unsigned words[STATE_WORDS]
+  );
+  import "DPI-C" function int cref_update(
+    input int ch,
+    input int epoch,
+    output int unsigned words[UPDATE_WORDS]
+  );
+
+  localparam int CMD_CODE_RATE = 1;
+  localparam int CMD_CARRIER_RATE = 2;
+  localparam int CMD_SLEW = 3;
+  localparam int CMD_TAPS = 4;
+  localparam int CMD_STOP = 5;
+
+  // ==========================================================================
+  // Clock, reset and interfaces
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   busy;
+  longint cycle = 0;
+
+  always #0.87 clk = !clk;
+
+  kg_if_timebase timebase ();
+  kg_if_dispatch dispatch ();
+  kg_if_ring_read ring ();
+  kg_if_ring_status ring_status ();
+  kg_if_codemem codemem ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) dumps ();
+  kg_if_writeback writeback ();
+
+  kg_corr #(
+      .NUM_LANES   (NUM_LANES),
+      .ENGINE_INDEX(0)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .timebase   (timebase),
+      .dispatch   (dispatch),
+      .ring       (ring),
+      .ring_status(ring_status),
+      .codemem    (codemem),
+      .dumps      (dumps),
+      .writeback  (writeback),
+      .busy       (busy)
+  );
+
+  int errors = 0;
+  int stall_percent = 20;
+  string mode = "random";
+  bit debug = 1'b0;
+  int seed = 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 200) $error("%0d: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_BUDGET) begin
+      $display("FAIL tb_corr: cycle budget of %0d spent (watchdog)", CYCLE_BUDGET);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    timebase.open        = 1'b1;
+    timebase.first_count = '0;
+    timebase.count       = '0;
+  end
+
+  // ==========================================================================
+  // Ring model
+  // ==========================================================================
+
+  longint ring_block[BANDS][RING_SLOTS];
+  longint ring_writing[BANDS];
+  logic ring_ready_q;
+  logic [1:0] ring_pipe_valid;
+  logic [1:0][BAND_W-1:0] ring_pipe_band;
+  logic [1:0][RING_WORD_ADDR_W-1:0] ring_pipe_word;
+
+  function automatic logic [WORD_W-1:0] ring_word(input int band, input int address);
+    logic [WORD_W-1:0] word;
+    longint block = ring_block[band][address/BLOCK_WORDS];
+    for (int lane = 0; lane < LANES_PER_WORD; lane++) begin
+      word[8*lane+:8] =
+          8'(cref_sample(band, block * BLOCK_SAMPLES + (address % BLOCK_WORDS) * 8 + lane));
+    end
+    return word;
+  endfunction
+
+  function automatic void ring_write_to(input int band, input longint block);
+    while (ring_writing[band] < block) begin
+      ring_writing[band]++;
+      ring_block[band][ring_writing[band]%RING_SLOTS] = ring_writing[band];
+    end
+  endfunction
+
+  assign ring.req_ready = ring_ready_q;
+
+  always @(posedge clk) begin
+    ring_ready_q       <= ($urandom_range(0, 99) >= stall_percent);
+    ring_pipe_valid[0] <= ring.req_valid && ring.req_ready;
+    ring_pipe_band[0]  <= ring.req_band;
+    ring_pipe_word[0]  <= ring.req_word;
+    ring_pipe_valid[1] <= ring_pipe_valid[0];
+    ring_pipe_band[1]  <= ring_pipe_band[0];
+    ring_pipe_word[1]  <= ring_pipe_word[0];
+    ring.rsp_valid     <= ring_pipe_valid[1];
+    ring.rsp_data      <= ring_word(ring_pipe_band[1], ring_pipe_word[1]);
+    for (int band = 0; band < BANDS; band++) begin
+      ring_status.valid[band]         <= 1'b1;
+      ring_status.newest[band]        <= BLOCK_INDEX_W'(ring_writing[band]);
+      ring_status.writing_valid[band] <= 1'b1;
+      ring_status.writing[band]       <= BLOCK_INDEX_W'(ring_writing[band]);
+      ring_status.complete[band]      <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Code memory model
+  // ==========================================================================
+
+  logic codemem_ready_q;
+  logic [2:0] codemem_pipe_valid;
+  logic [2:0][CODEMEM_ADDR_W-1:0] codemem_pipe_addr;
+
+  assign codemem.req_ready = codemem_ready_q;
+
+  always @(posedge clk) begin
+    codemem_ready_q <= ($urandom_range(0, 99) >= stall_percent);
+    codemem_pipe_valid <= {codemem_pipe_valid[1:0], codemem.req_valid && codemem.req_ready};
+    codemem_pipe_addr <= {codemem_pipe_addr[1:0], codemem.req_addr};
+    codemem.rsp_valid <= codemem_pipe_valid[2];
+    for (int part = 0; part < 4; part++) begin
+      codemem.rsp_rdata[32*part+:32] <= cref_codemem(int'(codemem_pipe_addr[2]), part);
+    end
+  end
+
+  // ==========================================================================
+  // Channels
+  // ==========================================================================
+
+  chan_cfg_t   cfg                     [      CHANNELS];
+  int          channel_count;
+  longint      next_block              [      CHANNELS];
+  longint      last_block              [      CHANNELS];
+  bit          first_job               [      CHANNELS];
+  bit          finished                [      CHANNELS];
+  bit          held                    [      CHANNELS];
+  bit          overrun_job             [      CHANNELS];
+  longint      tic_sample              [      CHANNELS];
+  bit          tic_pending             [      CHANNELS];
+  int unsigned expected_state          [      CHANNELS] [STATE_WORDS];
+  int          expected_flags          [      CHANNELS];
+  int          jobs_sent = 0;
+  int          jobs_done = 0;
+  int          records_seen = 0;
+  int          boundary_lanes          [LANES_PER_WORD];
+  int          start_lanes             [LANES_PER_WORD];
+  int          tic_lanes               [LANES_PER_WORD];
+  int          slews = 0;
+  int          slews_back = 0;
+  int          slews_wrap_forward = 0;
+  int          slews_wrap_back = 0;
+  int          slews_lengthened = 0;
+  int          slews_min_epoch = 0;
+  int          rate_boundaries = 0;
+  longint      overrun_block = -1;
+  int          restarts_left           [      CHANNELS];
+  int          restart_cycle = -1;
+  int          reset_cycle = -1;
+  bit          mid_traffic_done = 1'b0;
+  int          dropped_jobs = 0;
+  int          overrun_channel = -1;
+
+  function automatic int random_range(input int low, input int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic int unsigned random_mask();
+    return $urandom_range(1, 16383);
+  endfunction
+
+  function automatic void configure(input int ch, input int band, input bit long_code,
+                                    input bit memory_pilot, input bit memory_data,
+                                    input longint base_block);
+    int length, periods, min_epoch, modulation, data_enable, pilot_ls, data_ls;
+    longint n0;
+    int e0, period, chip, secondary;
+    int unsigned code_rate, max_rate;
+    int taps[4];
+
+    min_epoch = (band == BAND_G1) ? 256 : 512;
+    max_rate  = (band == BAND_G1) ? 32'h4000_0000 : 32'h8000_0000;
+    if (long_code) begin
+      length  = random_range(1023, 4092);
+      periods = 1;
+    end else begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: length = random_range(3, 15);
+        1: length = random_range(16, 100);
+        2: length = random_range(100, 600);
+        default: length = random_range(512, 1100);
+      endcase
+      periods = (min_epoch + length - 1) / length + random_range(0, 2);
+      if (periods > 255) periods = 255;
+      if (periods * length < min_epoch) periods = (min_epoch + length - 1) / length;
+    end
+    modulation = random_range(0, 2);
+    data_enable = random_range(0, 3) != 0;
+    pilot_ls = ($urandom_range(0, 2) == 0) ? 1 : random_range(2, 128);
+    data_ls = ($urandom_range(0, 2) == 0) ? 1 : random_range(2, 128);
+
+    cfg[ch] = '0;
+    cfg[ch].band = BAND_W'(band);
+    cfg[ch].data_enable = data_enable[0];
+    cfg[ch].modulation = modulation_e'(modulation);
+    cfg[ch].dump_enable = ($urandom_range(0, 9) != 0);
+    cfg[ch].length = CODE_LENGTH_W'(length);
+    cfg[ch].periods = 8'(periods);
+    cfg[ch].pilot.memory = memory_pilot;
+    cfg[ch].pilot.lfsr1 = '{
+        feedback: random_mask(),
+        output_mask: random_mask(),
+        init: random_mask()
+    };
+    cfg[ch].pilot.lfsr2 = '{
+        feedback: random_mask(),
+        output_mask: random_mask(),
+        init: random_mask()
+    };
+    cfg[ch].pilot.base = CODEMEM_BIT_ADDR_W'($urandom());
+    cfg[ch].pilot.secondary_length = 8'(pilot_ls);
+    cfg[ch].pilot.secondary_word = CODEMEM_ADDR_W'($urandom());
+    cfg[ch].data.memory = memory_data;
+    cfg[ch].data.lfsr1 = '{
+        feedback: random_mask(),
+        output_mask: random_mask(),
+        init: random_mask()
+    };
+    cfg[ch].data.lfsr2 = '{
+        feedback: random_mask(),
+        output_mask: random_mask(),
+        init: random_mask()
+    };
+    cfg[ch].data.base = CODEMEM_BIT_ADDR_W'($urandom());
+    cfg[ch].data.secondary_length = 8'(data_ls);
+    cfg[ch].data.secondary_word = CODEMEM_ADDR_W'($urandom());
+
+    cref_channel(ch, band, length, periods, modulation, int'(data_enable),
+                 int'(cfg[ch].dump_enable));
+    cref_component(
+        ch, 0, int'(memory_pilot), cfg[ch].pilot.lfsr1.feedback, cfg[ch].pilot.lfsr1.output_mask,
+        cfg[ch].pilot.lfsr1.init, cfg[ch].pilot.lfsr2.feedback, cfg[ch].pilot.lfsr2.output_mask,
+        cfg[ch].pilot.lfsr2.init, cfg[ch].pilot.base, pilot_ls, cfg[ch].pilot.secondary_word);
+    cref_component(
+        ch, 1, int'(memory_data), cfg[ch].data.lfsr1.feedback, cfg[ch].data.lfsr1.output_mask,
+        cfg[ch].data.lfsr1.init, cfg[ch].data.lfsr2.feedback, cfg[ch].data.lfsr2.output_mask,
+        cfg[ch].data.lfsr2.init, cfg[ch].data.base, data_ls, cfg[ch].data.secondary_word);
+
+    // Start anywhere in the first block or the next, on any lane
+    n0 = (base_block + random_range(0, 1)) * BLOCK_SAMPLES + random_range(0, BLOCK_SAMPLES - 1);
+    e0 = random_range(0, 1000);
+    period = random_range(0, periods - 1);
+    chip = random_range(0, length - 1);
+    secondary = random_range(0, ((pilot_ls < data_ls) ? pilot_ls : data_ls) - 1);
+    code_rate = $urandom_range(max_rate / 2, max_rate);
+    for (int tap = 0; tap < 4; tap++) taps[tap] = random_range(-2048, 2048);
+    start_lanes[n0%8]++;
+    cref_start(ch, n0, e0, period, chip, secondary, $urandom(), $urandom(), int'($urandom()),
+               code_rate, int'($urandom()) >>> 4, taps[0], taps[1], taps[2], taps[3]);
+
+    // Commands on the epochs ahead, the start epoch included
+    for (int epoch = e0; epoch < e0 + 24; epoch++) begin
+      if ($urandom_range(0, 4) == 0) begin
+        cref_command(ch, epoch, CMD_CODE_RATE, longint'($urandom_range(max_rate / 2, max_rate)));
+      end
+      if ($urandom_range(0, 4) == 0) begin
+        cref_command(ch, epoch, CMD_CARRIER_RATE, longint'(int'($urandom()) >>> 3));
+      end
+      if ($urandom_range(0, 5) == 0) begin
+        longint value;
+        value = 0;
+        for (int tap = 0; tap < 4; tap++)
+        value |= longint'(16'(random_range(-2048, 2048))) << (16 * tap);
+        cref_command(ch, epoch, CMD_TAPS, value);
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        int span, value;
+        span = 2 * periods * length * 256;
+        case ($urandom_range(
+            0, 3
+        ))
+          0: value = random_range(-512, 512);
+          1: value = -256 * random_range(1, length);
+          2: value = random_range(-span, span);
+          default: value = 256 * length * random_range(-3, 3) + random_range(-300, 300);
+        endcase
+        cref_command(ch, epoch, CMD_SLEW, longint'(value));
+      end
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      cref_command(ch, e0 + random_range(0, 12), CMD_STOP, 0);
+    end
+
+    tic_sample[ch]  = n0 + random_range(0, 6 * BLOCK_SAMPLES);
+    tic_pending[ch] = ($urandom_range(0, 1) == 0);
+    if (tic_pending[ch]) cref_tic(ch, tic_sample[ch]);
+
+    next_block[ch]  = n0 / BLOCK_SAMPLES;
+    last_block[ch]  = next_block[ch] + random_range(4, 10);
+    first_job[ch]   = 1'b1;
+    finished[ch]    = 1'b0;
+    held[ch]        = 1'b0;
+    overrun_job[ch] = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  function automatic bit all_done();
+    for (int ch = 0; ch < channel_count; ch++) begin
+      if (!finished[ch] || held[ch] || ((restarts_left[ch] > 0) && (ch != overrun_channel)))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic chan_state_t to_state(input int unsigned words[STATE_WORDS]);
+    chan_state_t state;
+    state = '0;
+    state.next_sample = {words[1], words[0]};
+    state.started = 1'b1;
+    state.epoch = words[2];
+    state.period = PERIOD_W'(words[3]);
+    state.lengthened = words[4][0];
+    state.chip = CODE_LENGTH_W'(words[5]);
+    state.fraction = words[6];
+    state.pilot = '{
+        lfsr1: 14'(words[7]),
+        lfsr2: 14'(words[8]),
+        secondary: SECONDARY_W'(words[9])
+    };
+    state.data = '{
+        lfsr1: 14'(words[10]),
+        lfsr2: 14'(words[11]),
+        secondary: SECONDARY_W'(words[12])
+    };
+    state.carrier_phase = words[13];
+    state.carrier_cycles = words[14];
+    state.code_rate = words[15];
+    state.carrier_rate = words[16];
+    for (int tap = 0; tap < 4; tap++) state.tap_offsets[tap] = 16'(words[17+tap]);
+    for (int tap = 0; tap < TAPS; tap++) begin
+      state.accumulators[tap][0] = words[21+2*tap];
+      state.accumulators[tap][1] = words[22+2*tap];
+    end
+    state.sample_count = SAMPLE_COUNT_W'(words[33]);
+    state.flags        = 8'(words[34]);
+    return state;
+  endfunction
+
+  function automatic chan_update_t to_update(input int valid, input int epoch,
+                                             input int unsigned words[UPDATE_WORDS]);
+    chan_update_t update;
+    update                    = '0;
+    update.valid              = (valid != 0);
+    update.epoch              = epoch;
+    update.code_rate_valid    = words[0][0];
+    update.code_rate          = words[1];
+    update.carrier_rate_valid = words[2][0];
+    update.carrier_rate       = words[3];
+    update.taps_valid         = words[4][0];
+    update.tap_offsets        = {words[6], words[5]};
+    update.slew_valid         = words[7][0];
+    update.slew_value         = words[8];
+    update.stop               = words[9][0];
+    update.slew_fraction      = 8'(words[10]);
+    update.slew_chip          = CODE_LENGTH_W'(words[11]);
+    update.slew_period        = PERIOD_W'(words[12]);
+    update.slew_lengthened    = words[13][0];
+    update.slew_pilot         = '{14'(words[14]), 14'(words[15]), SECONDARY_W'(words[16])};
+    update.slew_data          = '{14'(words[17]), 14'(words[18]), SECONDARY_W'(words[19])};
+    return update;
+  endfunction
+
+  int pick = 0;
+  int dispatch_gap = 0;
+
+  initial begin
+    dispatch.valid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dispatch.valid && dispatch.ready) begin
+        dispatch.valid <= 1'b0;
+      end else if (!dispatch.valid && (dispatch_gap == 0)) begin
+        for (int step = 0; step < channel_count; step++) begin
+          int ch;
+          ch = (pick + step) % channel_count;
+          if (finished[ch] && !held[ch] && (restarts_left[ch] > 0) && (ch != overrun_channel)) begin
+            restarts_left[ch]--;
+            configure(ch, int'(cfg[ch].band), 1'b0, cfg[ch].pilot.memory, cfg[ch].data.memory,
+                      (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band]);
+          end
+          if (!finished[ch] && !held[ch]) begin
+            int unsigned state_words [ STATE_WORDS];
+            int unsigned update_words[UPDATE_WORDS];
+            chan_state_t state;
+            int update_valid, update_epoch, flags;
+            longint block;
+
+            block = next_block[ch];
+            cref_state(ch, state_words);
+            state        = to_state(state_words);
+            update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
+            update_valid = cref_update(ch, update_epoch, update_words);
+
+            ring_write_to(cfg[ch].band, block);
+            if (ch == overrun_channel && block == overrun_block) begin
+              // The writer has started block k + 8 in the slot of this block
+              ring_write_to(cfg[ch].band, block + RING_SLOTS);
+              overrun_job[ch] = 1'b1;
+            end
+
+            dispatch.valid        <= 1'b1;
+            dispatch.channel      <= CHANNEL_W'(ch);
+            dispatch.block        <= BLOCK_INDEX_W'(block);
+            dispatch.start        <= first_job[ch];
+            dispatch.start_sample <= state.next_sample;
+            dispatch.cfg          <= cfg[ch];
+            dispatch.state        <= state;
+            dispatch.update       <= to_update(update_valid, update_epoch, update_words);
+            dispatch.tic_sample   <= tic_sample[ch];
+            dispatch.tic_valid    <= tic_pending[ch];
+
+            void'(cref_run(ch, (block + 1) * BLOCK_SAMPLES));
+            flags = cref_flags(ch);
+            cref_state(ch, expected_state[ch]);
+            expected_flags[ch] = flags;
+            if (flags[3]) begin
+              tic_pending[ch] = 1'b0;
+              tic_lanes[tic_sample[ch]%8]++;
+            end
+            if (flags[1] && update_valid != 0 && update_words[7] != 0) begin
+              int whole;
+              whole = int'(update_words[8]) >>> 8;
+              slews++;
+              if (whole < 0) slews_back++;
+              if (whole >= int'(cfg[ch].length)) slews_wrap_forward++;
+              if (whole < 0 && update_words[11] != 0) slews_wrap_back++;
+              if (update_words[13] != 0) slews_lengthened++;
+              if (int'(cfg[ch].length) * int'(cfg[ch].periods) < ((cfg[ch].band == BAND_G1) ? 256 : 512) + int'(cfg[ch].length))
+                slews_min_epoch++;
+            end
+            if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
+              rate_boundaries++;
+            if (flags[0]) begin
+              boundary_lanes[(expected_state[ch][0]-expected_state[ch][33])%8]++;
+            end
+            if (debug) begin
+              $display(
+                  "%0d: dispatch ch %0d block %0d start %0d n %0d epoch %0d m %0d j %0d L %0d M %0d len %0d upd %0d(e %0d stop %0d slew %0d) flags %b exp next %0d",
+                  cycle, ch, block, first_job[ch], state.next_sample, state.epoch, state.period,
+                  state.chip, cfg[ch].length, cfg[ch].periods, state.lengthened, update_valid,
+                  update_epoch, update_words[9], update_words[7], flags[3:0], {
+                  expected_state[ch][1], expected_state[ch][0]});
+            end
+            first_job[ch]  = 1'b0;
+            held[ch]       = 1'b1;
+            next_block[ch] = block + 1;
+            if (flags[2] || block >= last_block[ch] || overrun_job[ch]) finished[ch] = 1'b1;
+            jobs_sent++;
+            pick = (ch + 1) % channel_count;
+            break;
+          end
+        end
+      end
+      if (dispatch_gap > 0) dispatch_gap <= dispatch_gap - 1;
+      else if (mode != "throughput" && $urandom_range(0, 9) == 0)
+        dispatch_gap <= random_range(1, 40);
+    end
+  end
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  logic dumps_ready_q;
+  logic writeback_ready_q;
+
+  assign dumps.ready     = dumps_ready_q;
+  assign writeback.ready = writeback_ready_q;
+
+  always @(posedge clk) begin
+    dumps_ready_q     <= ($urandom_range(0, 99) >= stall_percent);
+    writeback_ready_q <= ($urandom_range(0, 99) >= stall_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dumps.valid && dumps.ready) begin
+      int unsigned words[RECORD_WORDS];
+      logic [RECORD_BEATS*BEAT_W-1:0] expected;
+      int ch;
+      ch = int'(dumps.data[12:6]);
+      records_seen++;
+      if (ch >= channel_count) begin
+        fail($sformatf("record for channel %0d, which does not exist", ch));
+      end else if (overrun_job[ch]) begin
+        fail($sformatf("record of channel %0d in a block that failed its slot check", ch));
+      end else if (cref_pop(ch, words) == 0) begin
+        fail($sformatf("unexpected record kind %0d for channel %0d", dumps.data[3:0], ch));
+      end else begin
+        for (int word = 0; word < RECORD_WORDS; word++) expected[32*word+:32] = words[word];
+        if (dumps.data !== expected) begin
+          fail($sformatf(
+               "record mismatch, channel %0d kind %0d\n  got      %h\n  expected %h",
+               ch,
+               dumps.data[3:0],
+               dumps.data,
+               expected
+               ));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+
+  function automatic void check_field(input int ch, input string name, input longint got,
+                                      input longint expected);
+    if (got != expected) begin
+      fail($sformatf("channel %0d write-back %s: got %0h expected %0h", ch, name, got, expected));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && writeback.valid && writeback.ready) begin
+      int ch;
+      chan_state_t got;
+      chan_state_t want;
+      ch  = int'(writeback.channel);
+      got = writeback.state;
+      if (ch >= channel_count || !held[ch]) begin
+        fail($sformatf("write-back for channel %0d that is not held", ch));
+      end else if (overrun_job[ch]) begin
+        check_field(ch, "overrun", writeback.overrun, 1);
+        held[ch] = 1'b0;
+        jobs_done++;
+        // The block was overwritten, so its expected records are void
+        begin
+          int unsigned words[RECORD_WORDS];
+          while (cref_pop(ch, words) != 0);
+        end
+      end else begin
+        want = to_state(expected_state[ch]);
+        check_field(ch, "boundary", writeback.boundary, expected_flags[ch] & 1);
+        check_field(ch, "update_used", writeback.update_used, (expected_flags[ch] >> 1) & 1);
+        check_field(ch, "stopped", writeback.stopped, (expected_flags[ch] >> 2) & 1);
+        check_field(ch, "tic_latched", writeback.tic_latched, (expected_flags[ch] >> 3) & 1);
+        check_field(ch, "overrun", writeback.overrun, 0);
+        check_field(ch, "next_sample", got.next_sample, want.next_sample);
+        check_field(ch, "epoch", got.epoch, want.epoch);
+        check_field(ch, "period", got.period, want.period);
+        check_field(ch, "lengthened", got.lengthened, want.lengthened);
+        check_field(ch, "chip", got.chip, want.chip);
+        check_field(ch, "fraction", got.fraction, want.fraction);
+        if (!cfg[ch].pilot.memory) begin
+          check_field(ch, "pilot lfsr1", got.pilot.lfsr1, want.pilot.lfsr1);
+          check_field(ch, "pilot lfsr2", got.pilot.lfsr2, want.pilot.lfsr2);
+        end
+        check_field(ch, "pilot secondary", got.pilot.secondary, want.pilot.secondary);
+        if (!cfg[ch].data.memory || !cfg[ch].data_enable) begin
+          check_field(ch, "data lfsr1", got.data.lfsr1, want.data.lfsr1);
+          check_field(ch, "data lfsr2", got.data.lfsr2, want.data.lfsr2);
+        end
+        check_field(ch, "data secondary", got.data.secondary, want.data.secondary);
+        check_field(ch, "carrier phase", got.carrier_phase, want.carrier_phase);
+        check_field(ch, "carrier cycles", got.carrier_cycles, want.carrier_cycles);
+        check_field(ch, "code rate", got.code_rate, want.code_rate);
+        check_field(ch, "carrier rate", got.carrier_rate, want.carrier_rate);
+        check_field(ch, "tap offsets", got.tap_offsets, want.tap_offsets);
+        check_field(ch, "sample count", got.sample_count, want.sample_count);
+        check_field(ch, "flags", got.flags, want.flags);
+        for (int tap = 0; tap < TAPS; tap++) begin
+          check_field(ch, $sformatf("accumulator %0d I", tap), got.accumulators[tap][0],
+                      want.accumulators[tap][0]);
+          check_field(ch, $sformatf("accumulator %0d Q", tap), got.accumulators[tap][1],
+                      want.accumulators[tap][1]);
+        end
+        held[ch] = 1'b0;
+        jobs_done++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Timebase restart and core reset in mid-traffic
+  // ==========================================================================
+
+  // The engine drops the jobs in hand without records, so the testbench
+  // forgets them too, and the channels start again on the new timebase.
+  function automatic void drop_all();
+    int unsigned words[RECORD_WORDS];
+    for (int ch = 0; ch < channel_count; ch++) begin
+      if (held[ch]) dropped_jobs++;
+      held[ch] = 1'b0;
+      while (cref_pop(ch, words) != 0);
+      finished[ch] = 1'b1;
+      if (restarts_left[ch] < 1) restarts_left[ch] = 1;
+    end
+    jobs_done = jobs_sent;
+  endfunction
+
+  always @(posedge clk) begin
+    timebase.restart <= (cycle == restart_cycle);
+    if ((cycle == restart_cycle + 1) || (cycle == reset_cycle + 1)) begin
+      drop_all();
+      dispatch.valid <= 1'b0;
+    end
+    if (cycle == reset_cycle) rst_n <= 1'b0;
+    if (cycle == reset_cycle + 4) rst_n <= 1'b1;
+  end
+
+  // ==========================================================================
+  // Throughput
+  // ==========================================================================
+
+  // Switch cycles: from the last group of one job to the first group of the
+  // next. A switch counts as steady when the next job is not a start and was
+  // taken at least 100 cycles earlier, so its preparation was hidden.
+  longint last_group_cycle = -1;
+  int     last_group_slot = -1;
+  longint first_group_cycle     [2];
+  longint job_passes            [2];
+  longint accept_cycle          [2];
+  bit     accept_start          [2];
+  longint lane_passes = 0;
+  longint words_taken = 0;
+  longint run_cycles = 0;
+  longint busy_cycles = 0;
+  int     switches = 0;
+  longint switch_total = 0;
+  int     switch_max = 0;
+  int     steady_switches = 0;
+  longint steady_total = 0;
+  int     steady_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (busy) busy_cycles++;
+      if (dut.word_valid && dut.word_ready) words_taken++;
+      if (dispatch.valid && dispatch.ready) begin
+        accept_cycle[dut.take_slot_q] = cycle;
+        accept_start[dut.take_slot_q] = dispatch.start;
+      end
+      if (dut.issue_valid && (dut.issue.op == kg_corr_pkg::OP_LANES)) begin
+        int slot;
+        slot = int'(dut.issue.slot);
+        lane_passes++;
+        if (slot != last_group_slot) begin
+          if (last_group_slot >= 0) begin
+            int gap;
+            gap = int'(cycle - last_group_cycle) - 1;
+            run_cycles += last_group_cycle - first_group_cycle[last_group_slot] + 1;
+            switches++;
+            switch_total += gap;
+            if (gap > switch_max) switch_max = gap;
+            if (!accept_start[slot] && (cycle - accept_cycle[slot] > 100)) begin
+              steady_switches++;
+              steady_total += gap;
+              if (gap > steady_max) steady_max = gap;
+            end
+          end
+          first_group_cycle[slot] = cycle;
+        end
+        last_group_cycle = cycle;
+        last_group_slot  = slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("seed=%d", seed));
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+    cref_seed(seed);
+    foreach (boundary_lanes[lane]) begin
+      boundary_lanes[lane] = 0;
+      start_lanes[lane] = 0;
+      tic_lanes[lane] = 0;
+    end
+    for (int band = 0; band < BANDS; band++) begin
+      ring_writing[band] = -1;
+      for (int slot = 0; slot < RING_SLOTS; slot++) ring_block[band][slot] = -1;
+    end
+
+    channel_count = CHANNELS;
+    foreach (restarts_left[ch]) restarts_left[ch] = (mode == "throughput") ? 0 : 3;
+    case (mode)
+      "throughput": begin
+        stall_percent = 0;
+        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b1, 1'b0, 1'b0, 1);
+      end
+      "memory": begin
+        for (int ch = 0; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1);
+      end
+      "overrun": begin
+        configure(0, BAND_L5, 1'b0, 1'b0, 1'b0, 1);
+        for (int ch = 1; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 1), 1'b0, 1'b0, 1'b0, 1);
+        tic_pending[0]  = 1'b0;
+        overrun_channel = 0;
+        overrun_block   = next_block[0] + 3;
+      end
+      "restart": begin
+        for (int ch = 0; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1);
+        restart_cycle = 1500;
+        reset_cycle   = 4000;
+      end
+      default: begin
+        for (int ch = 0; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1);
+      end
+    endcase
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait ((jobs_done == jobs_sent) && (jobs_sent > 0) && all_done());
+    repeat (50) @(posedge clk);
+
+    for (int ch = 0; ch < channel_count; ch++) begin
+      int unsigned words[RECORD_WORDS];
+      if (cref_pop(ch, words) != 0) fail($sformatf("channel %0d: expected record never came", ch));
+    end
+
+    $display(
+        "tb_corr: lanes %0d mode %s seed %0d: %0d jobs (%0d dropped), %0d records, %0d slews, %0d rate boundaries",
+        NUM_LANES, mode, seed, jobs_done, dropped_jobs, records_seen, slews, rate_boundaries);
+    $display(
+        "tb_corr: slews %0d: %0d backward, %0d over the primary wrap forward, %0d backward, %0d lengthened, %0d on a minimum-length epoch",
+        slews, slews_back, slews_wrap_forward, slews_wrap_back, slews_lengthened, slews_min_epoch);
+    $display("tb_corr: epoch ends per lane %p, starts per lane %p, TIC per lane %p",
+             boundary_lanes, start_lanes, tic_lanes);
+    if (last_group_slot >= 0)
+      run_cycles += last_group_cycle - first_group_cycle[last_group_slot] + 1;
+    $display(
+        "tb_corr: %0d words in %0d passes over %0d cycles of running jobs (%0.3f words a cycle), %0d busy cycles",
+        words_taken, lane_passes, run_cycles,
+        (run_cycles > 0) ? real'(words_taken) / run_cycles : 0.0, busy_cycles);
+    $display(
+        "tb_corr: job switches %0d, mean %0.2f, max %0d cycles; steady switches %0d, mean %0.2f, max %0d cycles",
+        switches, (switches > 0) ? real'(switch_total) / switches : 0.0, switch_max,
+        steady_switches, (steady_switches > 0) ? real'(steady_total) / steady_switches : 0.0,
+        steady_max);
+    if (errors == 0) begin
+      $display("PASS tb_corr");
+    end else begin
+      $display("FAIL tb_corr: %0d errors", errors);
+      $fatal(1, "tb_corr failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/corr/kg_corr_checker.sv
+rtl/corr/kg_corr_binds.sv

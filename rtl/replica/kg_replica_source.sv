@@ -1,0 +1,355 @@
+// ============================================================================
+// kg_replica_source.sv : chip source of one code component
+// ============================================================================
+
+module kg_replica_source
+  import kg_pkg::*;
+  import kg_corr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                               memory,
+    input logic      [     CODE_LENGTH_W-1:0] length,
+    input logic      [                   7:0] secondary_length,
+    input lfsr_cfg_t                          lfsr1,
+    input lfsr_cfg_t                          lfsr2,
+    input logic      [CODEMEM_BIT_ADDR_W-1:0] base,
+    input logic      [         CODEMEM_W-1:0] secondary_word,
+
+    input logic                                 load,
+    input logic             [CODE_LENGTH_W-1:0] load_chip,
+    input component_state_t                     load_state,
+
+    output logic [          3:0]                  head_value,
+    output logic [          3:0][SECONDARY_W-1:0] head_secondary,
+    output logic [          5:0]                  head_available,
+    input  logic [ADVANCE_W-1:0]                  head_take,
+
+    input  logic             [ADVANCE_W-1:0] tail_advance,
+    output component_state_t                 tail_state,
+
+    output logic                      fetch_valid,
+    input  logic                      fetch_ready,
+    output logic [CODEMEM_ADDR_W-1:0] fetch_addr,
+    input  logic                      fetch_rsp_valid,
+    input  logic [     CODEMEM_W-1:0] fetch_rsp_data
+);
+
+  localparam int STEPS = 4;
+  localparam int QUEUE = 40;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE + 1);
+  localparam int UNLOAD = 8;
+  localparam int SEGMENTS = 2;
+  localparam int CHIP_SUM_W = CODE_LENGTH_W + 1;
+  localparam int WORD_OFFSET_W = $clog2(CODEMEM_W);
+  localparam int SEGMENT_W = WORD_OFFSET_W + 1;  // 1..128 chips
+
+  typedef logic [CHIP_SUM_W-1:0] chip_sum_t;
+
+  // ==========================================================================
+  // Job constants
+  // ==========================================================================
+
+  chip_sum_t                     length_q;
+  logic      [CODE_LENGTH_W-1:0] length_last_q;  // L - 1
+  logic                          length_three_q;
+  logic      [  SECONDARY_W-1:0] secondary_last_q;
+  logic                          active_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active_q <= 1'b0;
+    end else if (load) begin
+      active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      length_q         <= CHIP_SUM_W'(length);
+      length_last_q    <= length - 1'b1;
+      length_three_q   <= (length == CODE_LENGTH_W'(3));
+      secondary_last_q <= SECONDARY_W'(secondary_length - 8'd1);
+    end
+  end
+
+  function automatic logic [SECONDARY_W-1:0] secondary_step(input logic [SECONDARY_W-1:0] index,
+                                                            input logic [SECONDARY_W-1:0] last);
+    return (index == last) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [13:0] lfsr_step(input logic [13:0] register,
+                                            input logic [13:0] feedback);
+    return {register[12:0], ^(register & feedback)};
+  endfunction
+
+  // ==========================================================================
+  // Chip walk
+  // ==========================================================================
+
+  // Both ends walk the same sequence. A chip whose index reaches L - 1 is
+  // followed by chip 0 from the initial states, with the secondary index
+  // moved on.
+  typedef struct packed {
+    logic [13:0]              lfsr1;
+    logic [13:0]              lfsr2;
+    logic [SECONDARY_W-1:0]   secondary;
+    logic [CODE_LENGTH_W-1:0] to_wrap;    // chips left before chip L - 1
+  } walk_t;
+
+  walk_t head_q;
+  walk_t tail_q;
+  walk_t head_after[STEPS+1];
+  walk_t tail_after[STEPS+1];
+  logic [STEPS-1:0] head_code;
+
+  function automatic walk_t walk_step(
+      input walk_t from, input logic wrap, input logic [13:0] first_init,
+      input logic [13:0] first_feedback, input logic [13:0] second_init,
+      input logic [13:0] second_feedback, input logic [SECONDARY_W-1:0] last,
+      input logic [CODE_LENGTH_W-1:0] length_last);
+    walk_t to;
+    to.lfsr1     = wrap ? first_init : lfsr_step(from.lfsr1, first_feedback);
+    to.lfsr2     = wrap ? second_init : lfsr_step(from.lfsr2, second_feedback);
+    to.secondary = wrap ? secondary_step(from.secondary, last) : from.secondary;
+    to.to_wrap   = wrap ? length_last : from.to_wrap - 1'b1;
+    return to;
+  endfunction
+
+  // Wrap tests come from the registered distance to the wrap, so the chip
+  // values do not wait for an add. Only a three-chip code wraps twice in
+  // four steps, at steps 0 and 3.
+  function automatic logic [STEPS-1:0] wraps_from(input logic [CODE_LENGTH_W-1:0] to_wrap,
+                                                  input logic three);
+    logic [STEPS-1:0] wraps;
+    for (int step = 0; step < STEPS; step++) begin
+      wraps[step] = (to_wrap == CODE_LENGTH_W'(step)) ||
+          (three && (step == STEPS - 1) && (to_wrap == '0));
+    end
+    return wraps;
+  endfunction
+
+  logic  [        STEPS-1:0] head_wrap;
+  logic  [        STEPS-1:0] tail_wrap;
+  walk_t                     head_next;
+  walk_t                     tail_next;
+  logic  [CODE_LENGTH_W-1:0] load_to_wrap;
+
+  assign head_wrap = wraps_from(head_q.to_wrap, length_three_q);
+  assign tail_wrap = wraps_from(tail_q.to_wrap, length_three_q);
+
+  always_comb begin
+    head_after[0] = head_q;
+    tail_after[0] = tail_q;
+    for (int step = 0; step < STEPS; step++) begin
+      head_code[step] = (^(head_after[step].lfsr1 & lfsr1.output_mask)) ^
+          (^(head_after[step].lfsr2 & lfsr2.output_mask));
+      head_after[step+1] = walk_step(
+        head_after[step],
+        head_wrap[step],
+        lfsr1.init,
+        lfsr1.feedback,
+        lfsr2.init,
+        lfsr2.feedback,
+        secondary_last_q,
+        length_last_q
+      );
+      tail_after[step+1] = walk_step(
+        tail_after[step],
+        tail_wrap[step],
+        lfsr1.init,
+        lfsr1.feedback,
+        lfsr2.init,
+        lfsr2.feedback,
+        secondary_last_q,
+        length_last_q
+      );
+    end
+  end
+
+  // At most four chips a cycle
+  always_comb begin
+    head_next = head_after[STEPS];
+    tail_next = tail_after[STEPS];
+    for (int step = 0; step < STEPS; step++) begin
+      if (head_take == ADVANCE_W'(step)) head_next = head_after[step];
+      if (tail_advance == ADVANCE_W'(step)) tail_next = tail_after[step];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      head_q <= {load_state.lfsr1, load_state.lfsr2, load_state.secondary, load_to_wrap};
+      tail_q <= {load_state.lfsr1, load_state.lfsr2, load_state.secondary, load_to_wrap};
+    end else begin
+      head_q <= head_next;
+      tail_q <= tail_next;
+    end
+  end
+
+  assign load_to_wrap = length - 1'b1 - load_chip;
+
+  assign tail_state   = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
+
+  // ==========================================================================
+  // Memory fetch
+  // ==========================================================================
+
+  // Words are fetched in chip order, one segment per word: from the fetch
+  // chip to the end of the word or of the primary period, whichever is first.
+  logic      [     CODE_LENGTH_W-1:0]                    fetch_chip_q;
+  logic      [CODEMEM_BIT_ADDR_W-1:0]                    fetch_bit;
+  logic      [     WORD_OFFSET_W-1:0]                    fetch_offset;
+  logic      [         SEGMENT_W-1:0]                    word_room;
+  chip_sum_t                                             period_room;
+  logic      [         SEGMENT_W-1:0]                    fetch_count;
+  logic                                                  fetch_ends_period;
+  logic                                                  fetch_take;
+
+  logic      [          SEGMENTS-1:0][WORD_OFFSET_W-1:0] segment_offset_q;
+  logic      [          SEGMENTS-1:0][    SEGMENT_W-1:0] segment_count_q;
+  logic      [          SEGMENTS-1:0][    CODEMEM_W-1:0] segment_word_q;
+  logic      [          SEGMENTS-1:0]                    segment_ready_q;
+  logic                                                  alloc_index_q;
+  logic                                                  fill_index_q;
+  logic                                                  read_index_q;
+  logic      [                   1:0]                    allocated_q;
+  logic      [                   2:0]                    outstanding_q;
+  logic      [                   2:0]                    discard_q;
+  logic                                                  response_kept;
+  logic                                                  segment_done;
+  logic      [ $clog2(QUEUE + 1)-1:0]                    unload;
+
+  assign fetch_bit         = base + CODEMEM_BIT_ADDR_W'(fetch_chip_q);
+  assign fetch_offset      = fetch_bit[WORD_OFFSET_W-1:0];
+  assign fetch_addr        = fetch_bit[CODEMEM_BIT_ADDR_W-1:WORD_OFFSET_W];
+  assign word_room         = SEGMENT_W'(CODEMEM_W) - SEGMENT_W'(fetch_offset);
+  assign period_room       = length_q - CHIP_SUM_W'(fetch_chip_q);
+  assign fetch_ends_period = (period_room <= CHIP_SUM_W'(word_room));
+  assign fetch_count       = fetch_ends_period ? SEGMENT_W'(period_room) : word_room;
+  assign fetch_valid       = memory && active_q && !load && !clear && (allocated_q < 2'(SEGMENTS));
+  assign fetch_take        = fetch_valid && fetch_ready;
+  assign response_kept     = fetch_rsp_valid && (discard_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      discard_q     <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 3'(fetch_take) - 3'(fetch_rsp_valid);
+      if (clear || load) begin
+        discard_q <= outstanding_q - 3'(fetch_rsp_valid);
+      end else if (fetch_rsp_valid && (discard_q != '0)) begin
+        discard_q <= discard_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || load) begin
+      alloc_index_q   <= 1'b0;
+      fill_index_q    <= 1'b0;
+      read_index_q    <= 1'b0;
+      allocated_q     <= '0;
+      segment_ready_q <= '0;
+    end else begin
+      if (fetch_take) begin
+        alloc_index_q <= !alloc_index_q;
+      end
+      if (response_kept) begin
+        fill_index_q                  <= !fill_index_q;
+        segment_ready_q[fill_index_q] <= 1'b1;
+      end
+      if (segment_done) begin
+        read_index_q                  <= !read_index_q;
+        segment_ready_q[read_index_q] <= 1'b0;
+      end
+      allocated_q <= allocated_q + 2'(fetch_take) - 2'(segment_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      fetch_chip_q <= load_chip;
+    end else if (fetch_take) begin
+      fetch_chip_q <= fetch_ends_period ? '0 : fetch_chip_q + CODE_LENGTH_W'(fetch_count);
+    end
+    // A segment keeps its next bit and the chips it has left, so the
+    // unloader needs no add ahead of its shifter.
+    if (unload != '0) begin
+      segment_offset_q[read_index_q] <= segment_offset_q[read_index_q] + WORD_OFFSET_W'(unload);
+      segment_count_q[read_index_q]  <= segment_count_q[read_index_q] - SEGMENT_W'(unload);
+    end
+    if (fetch_take) begin
+      segment_offset_q[alloc_index_q] <= fetch_offset;
+      segment_count_q[alloc_index_q]  <= fetch_count;
+    end
+    if (response_kept) begin
+      segment_word_q[fill_index_q] <= fetch_rsp_data;
+    end
+  end
+
+  // ==========================================================================
+  // Chip queue
+  // ==========================================================================
+
+  logic [        QUEUE-1:0] queue_q;
+  logic [QUEUE_COUNT_W-1:0] count_q;
+  logic [    SEGMENT_W-1:0] segment_left;
+  logic [       UNLOAD-1:0] unload_bits;
+  logic [QUEUE_COUNT_W-1:0] take;
+
+  assign take         = memory ? QUEUE_COUNT_W'(head_take) : '0;
+  assign segment_left = segment_count_q[read_index_q];
+  assign unload_bits  = UNLOAD'(segment_word_q[read_index_q] >> segment_offset_q[read_index_q]);
+
+  // A whole unload step fits while the queue holds at most QUEUE - 8 chips.
+  // The queue is deep enough that the engine's 32-chip issue threshold is
+  // reached without unloading into a nearly full queue.
+  always_comb begin
+    unload = '0;
+    if (memory && segment_ready_q[read_index_q] && (count_q <= QUEUE_COUNT_W'(QUEUE - UNLOAD))) begin
+      unload = (segment_left < SEGMENT_W'(UNLOAD)) ? QUEUE_COUNT_W'(segment_left) :
+          QUEUE_COUNT_W'(UNLOAD);
+    end
+  end
+
+  assign segment_done = (unload != '0) && (SEGMENT_W'(unload) == segment_left);
+
+  // Shift out the taken chips and append the unloaded ones behind the rest
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || load) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q - take + unload;
+    end
+  end
+
+  // Arriving chips are placed above the held ones first, and the taken
+  // chips then leave at the bottom, so only the take is late in the cycle.
+  logic [QUEUE-1:0] held;
+  logic [QUEUE-1:0] merged;
+
+  assign held   = queue_q & ((QUEUE'(1) << count_q) - 1'b1);
+  assign merged = held | (QUEUE'(unload_bits) << count_q);
+
+  always_ff @(posedge clk) begin
+    queue_q <= merged >> take;
+  end
+
+  // ==========================================================================
+  // Head output
+  // ==========================================================================
+
+  always_comb begin
+    for (int step = 0; step < STEPS; step++) begin
+      head_value[step] = (memory ? queue_q[step] : head_code[step]) ^
+          secondary_word[head_after[step].secondary];
+      head_secondary[step] = head_after[step].secondary;
+    end
+    head_available = memory ? 6'(count_q) : 6'd63;
+  end
+
+endmodule
