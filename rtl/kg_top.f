@@ -8,4 +8,6 @@
 -f rtl/cmdq/cmdq.f
 -f rtl/sched/sched.f
 -f rtl/codemem/codemem.f
+-f rtl/replica/replica.f
+-f rtl/corr/corr.f
 rtl/top/kg_top.sv

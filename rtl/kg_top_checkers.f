@@ -8,3 +8,4 @@
 -f rtl/cmdq/cmdq_checkers.f
 -f rtl/sched/sched_checkers.f
 -f rtl/codemem/codemem_checkers.f
+-f rtl/corr/corr_checkers.f

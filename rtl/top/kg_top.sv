@@ -368,33 +368,33 @@ module kg_top
   );
 
   // ==========================================================================
+  // Correlator engines
+  // ==========================================================================
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine
+    kg_corr #(
+        .NUM_LANES   (NUM_LANES),
+        .ENGINE_INDEX(engine)
+    ) u_corr (
+        .clk        (core_clk),
+        .rst_n      (core_rst_n),
+        .timebase   (timebase),
+        .dispatch   (dispatch[engine]),
+        .ring       (engine_read[engine]),
+        .ring_status(ring_status),
+        .codemem    (codemem_client[engine]),
+        .dumps      (engine_dumps[engine]),
+        .writeback  (writeback[engine]),
+        .busy       (engine_busy[engine])
+    );
+  end
+
+  // ==========================================================================
   // Units not built yet
   // ==========================================================================
 
-  // The engines, loop, acquisition and time are absent. Blocks are never
-  // taken, the loop stage stays idle and the acquisition replica never reads.
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_idle
-    assign dispatch[engine].ready         = 1'b0;
-    assign writeback[engine].valid        = 1'b0;
-    assign writeback[engine].channel      = '0;
-    assign writeback[engine].state        = '0;
-    assign writeback[engine].boundary     = 1'b0;
-    assign writeback[engine].update_used  = 1'b0;
-    assign writeback[engine].stopped      = 1'b0;
-    assign writeback[engine].overrun      = 1'b0;
-    assign writeback[engine].tic_latched  = 1'b0;
-    assign engine_dumps[engine].valid     = 1'b0;
-    assign engine_dumps[engine].data      = '0;
-    assign engine_busy[engine]            = 1'b0;
-    assign engine_read[engine].req_valid  = 1'b0;
-    assign engine_read[engine].req_band   = '0;
-    assign engine_read[engine].req_word   = '0;
-    assign codemem_client[engine].req_valid = 1'b0;
-    assign codemem_client[engine].req_write = 1'b0;
-    assign codemem_client[engine].req_addr  = '0;
-    assign codemem_client[engine].req_wdata = '0;
-  end
-
+  // The loop, acquisition and time units are absent. The loop stage stays
+  // idle and the acquisition replica never reads the code memory.
   assign codemem_client[NUM_ENGINES].req_valid = 1'b0;
   assign codemem_client[NUM_ENGINES].req_write = 1'b0;
   assign codemem_client[NUM_ENGINES].req_addr  = '0;
