@@ -1213,7 +1213,8 @@ are 16 bytes, little-endian, and beat 0 holds bits [127:0].
      - Field
    * - [23:16]
      - Flags: [0] FIRST, [1] SLEW, [2] RATE (a rate changed at the start of
-       the epoch), [3] BLANKED (a blanked sample was correlated),
+       the epoch), [3] reserved (the rings keep no blanking mark, so
+       blanking is seen in ``MIT_WINDOW`` only),
        [4] LOOP (the loop set a rate of this epoch), [5] PHASE_LOCK,
        [6] FINAL, [7] reserved
    * - [31:24]

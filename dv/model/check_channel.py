@@ -23,7 +23,7 @@ BAND_NAMES = {0: "L1", 1: "G1", 2: "L5"}
 START, STOP, CODE_RATE, CARRIER_RATE, SLEW, TAP_OFFSETS, LOOP_MODE, BANDWIDTH = range(1, 9)
 APPLIED, BAD_CHANNEL, BAD_FIELD, OUT_OF_ORDER, LATE, STOPPED, NOT_IDLE = range(7)
 STOP_COMMAND, STOP_OVERRUN, STOP_TIMEBASE, STOP_CONFIG = 1, 2, 3, 5
-FIRST, SLEW_FLAG, RATE_FLAG, BLANKED, FINAL = 0x01, 0x02, 0x04, 0x08, 0x40
+FIRST, SLEW_FLAG, RATE_FLAG, FINAL = 0x01, 0x02, 0x04, 0x40
 BPSK, BOC11, CBOC = 0, 1, 2
 NO_SECONDARY = 4000
 
@@ -314,8 +314,6 @@ def reference(cfg, memory, samples, end_index, commands, channel, stop_at=None):
         top = theta >> 26
         s_i = samples_i[index]
         s_q = samples_q[index]
-        if np.any(blanked[index]):
-            flags |= BLANKED
         w_i = s_i * COS31[top] + s_q * SIN31[top]
         w_q = s_q * COS31[top] - s_i * SIN31[top]
         sums = []

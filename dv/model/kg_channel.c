@@ -718,8 +718,7 @@ static void correlate(channel_t *ch, int si, int sq, int blanked)
     sums->epoch = phase->epoch;
     sums->count++;
     sums->last = phase->n;
-    if (blanked)
-        sums->flags |= KGC_FLAG_BLANKED;
+    (void)blanked;
 }
 
 /* ==========================================================================

@@ -73,7 +73,6 @@ extern "C" {
 #define KGC_FLAG_FIRST   0x01
 #define KGC_FLAG_SLEW    0x02
 #define KGC_FLAG_RATE    0x04
-#define KGC_FLAG_BLANKED 0x08
 #define KGC_FLAG_FINAL   0x40
 
 /* ==========================================================================

@@ -206,7 +206,6 @@ package tb_top_pkg;
   localparam int FLAG_FIRST = 0;
   localparam int FLAG_SLEW = 1;
   localparam int FLAG_RATE = 2;
-  localparam int FLAG_BLANKED = 3;
   localparam int FLAG_FINAL = 6;
 
   localparam int COMMAND_QUEUE_DEPTH = 256;

@@ -266,7 +266,6 @@ package kg_pkg;
   localparam int FLAG_FIRST         = 0;   // first epoch after start
   localparam int FLAG_SLEW          = 1;   // epoch started with a slew
   localparam int FLAG_RATE          = 2;   // epoch started with a rate change
-  localparam int FLAG_BLANKED       = 3;   // blanking during the epoch
   localparam int FLAG_PHASE_LOCK    = 5;   // loop phase lock
   localparam int FLAG_FINAL         = 6;   // last dump before a stop
 

@@ -596,7 +596,6 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 #define KG_DUMP_FLAG_FIRST              (1u << 0)
 #define KG_DUMP_FLAG_SLEW               (1u << 1)
 #define KG_DUMP_FLAG_RATE               (1u << 2)
-#define KG_DUMP_FLAG_BLANKED            (1u << 3)
 #define KG_DUMP_FLAG_LOOP               (1u << 4)
 #define KG_DUMP_FLAG_PHASE_LOCK         (1u << 5)
 #define KG_DUMP_FLAG_FINAL              (1u << 6)
