@@ -21,27 +21,20 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_v
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_rdata'*"
 
 // Units not built yet
-// The scheduler, engines, code memory, loop, acquisition and time units are
-// absent from kg_top, so the signals toward them are not read. Each line goes
-// when its unit joins the top.
+// The loop, acquisition and time units are absent from kg_top, so the
+// signals toward them are not read. Each line goes when its unit joins the
+// top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'time_command'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'time_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'snapshot_load_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'mitig_window_done'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'event_in'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'engine_clear'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'doppler_list'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'bandwidth_table'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'adc_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'acq_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_window.sv" -match "*'req_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_stage.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_ring_read.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_record.sv" -match "*'ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'req_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_dispatch.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_loop_stage.sv" -match "*'ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_writeback.sv" -match "*'ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_record.sv" -match "*'ready'*"
 
 // Write-back TIC flag
 // The scheduler learns of TIC latches from the records, so the flag is not
