@@ -33,7 +33,7 @@ bind kg_corr kg_corr_checker #(
     .job_end          (job_end),
     .issue_valid      (issue_valid),
     .issue            (issue),
-    .count            (sequencer.count_q),
+    .count            (sequencer.count_q + SAMPLE_COUNT_W'(sequencer.count_pending_q)),
     .slot_empty       ({slot_state_q[1] == 3'd0, slot_state_q[0] == 3'd0}),
     .busy             (busy)
 );

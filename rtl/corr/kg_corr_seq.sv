@@ -94,6 +94,7 @@ module kg_corr_seq
   logic                              tic_done_q;
   logic         [       EPOCH_W-1:0] epoch_q;
   logic         [SAMPLE_COUNT_W-1:0] count_q;
+  logic         [  LANE_FIELD_W-1:0] count_pending_q;
   logic         [               7:0] flags_q;
   logic                              rate_new_q;
   logic                              lengthened_q;
@@ -302,6 +303,10 @@ module kg_corr_seq
     issue_q.word        <= word_data;
     issue_q.op          <= OP_CAPTURE;
 
+    // The lanes of a pass join the epoch count one cycle after the pass
+    count_q             <= count_q + SAMPLE_COUNT_W'(count_pending_q);
+    count_pending_q     <= '0;
+
     case (run_state_q)
       RUN_IDLE: begin
         position_q      <= job_first[run_slot_q];
@@ -349,7 +354,7 @@ module kg_corr_seq
             boundary_done_q <= 1'b1;
             boundary_seen_q[run_slot_q] <= 1'b1;
             dump_epoch_q[run_slot_q] <= epoch_q;
-            dump_count_q[run_slot_q] <= count_q;
+            dump_count_q[run_slot_q] <= count_q + SAMPLE_COUNT_W'(count_pending_q);
             dump_last_q[run_slot_q] <= last_sample;
             dump_flags_q[run_slot_q]       <= flags_q | (stop_inside[run_slot_q] ? 8'(1 << FLAG_FINAL) : 8'd0);
             epoch_q <= epoch_q + 1'b1;
@@ -383,7 +388,7 @@ module kg_corr_seq
           issue_q.first_lane <= LANE_FIELD_W'(position_q - group_start);
           issue_q.end_lane   <= LANE_FIELD_W'(pass_end - group_start);
           position_q         <= pass_end;
-          count_q            <= count_q + SAMPLE_COUNT_W'(pass_end - position_q);
+          count_pending_q    <= LANE_FIELD_W'(pass_end - position_q);
         end
       end
 
@@ -403,7 +408,7 @@ module kg_corr_seq
       result_q[run_slot_q].carrier_rate <= rate_new_q ? new_carrier_rate[run_slot_q] :
           run_context.carrier_rate;
       result_q[run_slot_q].tap_offsets <= rate_new_q ? new_taps[run_slot_q] : run_context.tap_offsets;
-      result_q[run_slot_q].sample_count <= count_q;
+      result_q[run_slot_q].sample_count <= count_q + SAMPLE_COUNT_W'(count_pending_q);
       result_q[run_slot_q].flags <= flags_q;
       result_used_q[run_slot_q] <= update_used_q || start_update_q[run_slot_q];
       result_stopped_q[run_slot_q] <= start_stop_q[run_slot_q] || stop_inside[run_slot_q];

@@ -199,11 +199,10 @@ module kg_replica_source
 
   // Words are fetched in chip order, one segment per word: from the fetch
   // chip to the end of the word or of the primary period, whichever is first.
-  logic      [     CODE_LENGTH_W-1:0]                    fetch_chip_q;
-  logic      [CODEMEM_BIT_ADDR_W-1:0]                    fetch_bit;
+  logic      [CODEMEM_BIT_ADDR_W-1:0]                    fetch_bit_q;
+  chip_sum_t                                             period_room_q;
   logic      [     WORD_OFFSET_W-1:0]                    fetch_offset;
   logic      [         SEGMENT_W-1:0]                    word_room;
-  chip_sum_t                                             period_room;
   logic      [         SEGMENT_W-1:0]                    fetch_count;
   logic                                                  fetch_ends_period;
   logic                                                  fetch_take;
@@ -222,13 +221,13 @@ module kg_replica_source
   logic                                                  segment_done;
   logic      [ $clog2(QUEUE + 1)-1:0]                    unload;
 
-  assign fetch_bit         = base + CODEMEM_BIT_ADDR_W'(fetch_chip_q);
-  assign fetch_offset      = fetch_bit[WORD_OFFSET_W-1:0];
-  assign fetch_addr        = fetch_bit[CODEMEM_BIT_ADDR_W-1:WORD_OFFSET_W];
+  // The next bit address and the chips left in the period are kept as
+  // registers, so a request needs no add before its size is known.
+  assign fetch_offset      = fetch_bit_q[WORD_OFFSET_W-1:0];
+  assign fetch_addr        = fetch_bit_q[CODEMEM_BIT_ADDR_W-1:WORD_OFFSET_W];
   assign word_room         = SEGMENT_W'(CODEMEM_W) - SEGMENT_W'(fetch_offset);
-  assign period_room       = length_q - CHIP_SUM_W'(fetch_chip_q);
-  assign fetch_ends_period = (period_room <= CHIP_SUM_W'(word_room));
-  assign fetch_count       = fetch_ends_period ? SEGMENT_W'(period_room) : word_room;
+  assign fetch_ends_period = (period_room_q <= CHIP_SUM_W'(word_room));
+  assign fetch_count       = fetch_ends_period ? SEGMENT_W'(period_room_q) : word_room;
   assign fetch_valid       = memory && active_q && !load && !clear && (allocated_q < 2'(SEGMENTS));
   assign fetch_take        = fetch_valid && fetch_ready;
   assign response_kept     = fetch_rsp_valid && (discard_q == '0);
@@ -272,9 +271,11 @@ module kg_replica_source
 
   always_ff @(posedge clk) begin
     if (load) begin
-      fetch_chip_q <= load_chip;
+      fetch_bit_q   <= base + CODEMEM_BIT_ADDR_W'(load_chip);
+      period_room_q <= CHIP_SUM_W'(length) - CHIP_SUM_W'(load_chip);
     end else if (fetch_take) begin
-      fetch_chip_q <= fetch_ends_period ? '0 : fetch_chip_q + CODE_LENGTH_W'(fetch_count);
+      fetch_bit_q   <= fetch_ends_period ? base : fetch_bit_q + CODEMEM_BIT_ADDR_W'(fetch_count);
+      period_room_q <= fetch_ends_period ? length_q : period_room_q - CHIP_SUM_W'(fetch_count);
     end
     // A segment keeps its next bit and the chips it has left, so the
     // unloader needs no add ahead of its shifter.
