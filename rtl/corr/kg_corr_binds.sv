@@ -23,6 +23,7 @@ bind kg_corr kg_corr_checker #(
     .ring_ready       (ring.req_ready),
     .ring_word        (ring.req_word),
     .ring_reading     (reader.reading_q),
+    .codemem_valid    (codemem.req_valid),
     .run_take         (run_take),
     .run_finish       (run_finish),
     .lanes_go         (sequencer.lanes_go),

@@ -30,6 +30,7 @@ module kg_corr_checker
     input logic                        ring_ready,
     input logic [RING_WORD_ADDR_W-1:0] ring_word,
     input logic                        ring_reading,
+    input logic                        codemem_valid,
 
     // Sequencer
     input logic                                           run_take,
@@ -237,5 +238,13 @@ module kg_corr_checker
 
   logic unused_issue;
   assign unused_issue = ^issue;
+
+  // ==========================================================================
+  // Quiet in reset
+  // ==========================================================================
+
+  a_codemem_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !codemem_valid)
+  else $error("kg_corr_checker: code-memory request in reset");
 
 endmodule

@@ -215,19 +215,31 @@ module tb_corr;
   // Code memory model
   // ==========================================================================
 
+  // Read latency from +codemem_latency (default 3 cycles). A long latency
+  // keeps many reads in flight, as a busy shared port can.
+  localparam int CODEMEM_LATENCY_MAX = 40;
+
+  int codemem_latency = 3;
   logic codemem_ready_q;
-  logic [2:0] codemem_pipe_valid;
-  logic [2:0][CODEMEM_ADDR_W-1:0] codemem_pipe_addr;
+  logic [CODEMEM_LATENCY_MAX-1:0] codemem_pipe_valid;
+  logic [CODEMEM_LATENCY_MAX-1:0][CODEMEM_ADDR_W-1:0] codemem_pipe_addr;
+
+  initial begin
+    void'($value$plusargs("codemem_latency=%d", codemem_latency));
+    if (codemem_latency < 1 || codemem_latency > CODEMEM_LATENCY_MAX) begin
+      $fatal(1, "tb_corr: codemem_latency %0d out of range", codemem_latency);
+    end
+  end
 
   assign codemem.req_ready = codemem_ready_q;
 
   always @(posedge clk) begin
     codemem_ready_q <= ($urandom_range(0, 99) >= stall_percent);
-    codemem_pipe_valid <= {codemem_pipe_valid[1:0], codemem.req_valid && codemem.req_ready};
-    codemem_pipe_addr <= {codemem_pipe_addr[1:0], codemem.req_addr};
-    codemem.rsp_valid <= codemem_pipe_valid[2];
+    codemem_pipe_valid <= {codemem_pipe_valid[CODEMEM_LATENCY_MAX-2:0], codemem.req_valid && codemem.req_ready};
+    codemem_pipe_addr <= {codemem_pipe_addr[CODEMEM_LATENCY_MAX-2:0], codemem.req_addr};
+    codemem.rsp_valid <= codemem_pipe_valid[codemem_latency-1];
     for (int part = 0; part < 4; part++) begin
-      codemem.rsp_rdata[32*part+:32] <= cref_codemem(int'(codemem_pipe_addr[2]), part);
+      codemem.rsp_rdata[32*part+:32] <= cref_codemem(int'(codemem_pipe_addr[codemem_latency-1]), part);
     end
   end
 
@@ -825,6 +837,12 @@ module tb_corr;
         configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1);
         restart_cycle = 1500;
         reset_cycle   = 4000;
+      end
+      "memory_reset": begin
+        for (int ch = 0; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1);
+        restart_cycle = 1500;
+        reset_cycle   = 3000 + random_range(0, 2000);
       end
       default: begin
         for (int ch = 0; ch < CHANNELS; ch++)
