@@ -184,7 +184,9 @@ mutate() {
 # ============================================================================
 
 # Rows already drawn are passed over, so a second draw only adds rows.
-drawn=$(awk -F'\t' '!/^#/ && $1 != "id" { print $3 "\t" $4 }' "$table")
+drawn=$(awk -F'\t' '
+  /^# removed / { split($0, word, " "); split(word[4], place, ":"); print place[1] "\t" place[2]; next }
+  !/^#/ && $1 != "id" { print $3 "\t" $4 }' "$table")
 last_id=$(awk -F'\t' '!/^#/ && $1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 test_name=$(awk -F'\t' -v prefix="${unit}_" '!/^#/ && index($1, prefix) == 1 { print $1; exit }' \
   dv/tests.tsv dv/unit/*/tests.tsv 2>/dev/null || true)
