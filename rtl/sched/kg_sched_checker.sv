@@ -100,6 +100,25 @@ module kg_sched_checker
         );
     end
 
+    // The write-back follows each engine's jobs in a two-entry queue
+    logic [1:0] jobs_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        jobs_q <= '0;
+      end else begin
+        jobs_q <= jobs_q + 2'(dispatched[engine]) - 2'(written_back[engine]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        dispatched[engine] |-> (jobs_q - 2'(written_back[engine]) < 2'd2))
+    else $error("kg_sched_checker: engine %0d took a third job", engine);
+
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        written_back[engine] |-> (jobs_q != '0))
+    else $error("kg_sched_checker: engine %0d wrote back a job it was not given", engine);
+
     // Valid holds until the engine takes the block
     assert property (@(posedge clk) disable iff (!rst_n || restart)
         (dispatch_valid[engine] && !dispatch_ready[engine]) |=>

@@ -37,6 +37,7 @@ module kg_sched_control
     input  cfg_words_t                 read_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [  EPOCH_W-1:0] read_epoch,
+    input  logic                       read_started,
     input  logic       [  INDEX_W-1:0] read_next_sample,
     input  logic       [         31:0] read_command_slew,
     input  logic       [         31:0] read_loop_slew,
@@ -78,7 +79,7 @@ module kg_sched_control
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
-  localparam int POSITION_W = 24;
+  localparam int POSITION_W = 25;
   localparam int TAP_LIMIT = TAP_OFFSET_MAX;
 
   typedef enum logic [4:0] {
@@ -146,6 +147,7 @@ module kg_sched_control
   logic                                                slew_loop_q;
   logic       [       BAND_W-1:0]                      band_q;
   logic       [             31:0]                      slew_value_q;
+  logic                                                slew_start_q;
   logic       [       BAND_W-1:0]                      cfg_band;
   loop_mode_e                                          cfg_mode;
   logic       [CODE_LENGTH_W-1:0]                      cfg_length;
@@ -245,6 +247,7 @@ module kg_sched_control
   logic                                 job_ready;
   logic                                 job_slew;
   logic signed      [   POSITION_W-1:0] job_position;
+  logic             [     PERIOD_W-1:0] job_period;
   logic                                 result_valid;
   logic             [CODE_LENGTH_W-1:0] result_chip;
   logic             [     PERIOD_W-1:0] result_period;
@@ -254,9 +257,14 @@ module kg_sched_control
 
   assign job_valid = (state_q == ST_START_POSITION) || (state_q == ST_SLEW_POSITION);
   assign job_slew = (state_q == ST_SLEW_POSITION);
+
+  // A slew that names the start epoch moves the code from the start
+  // position m L + j, so j joins the slew here and m is handed over as the
+  // period the slew counts on from.
   assign job_position = job_slew ? POSITION_W'($signed(
       slew_value_q
-  ) >>> 8) : POSITION_W'(start_chip);
+  ) >>> 8) + (slew_start_q ? POSITION_W'(start_chip) : '0) : POSITION_W'(start_chip);
+  assign job_period = (!job_slew || slew_start_q) ? PERIOD_W'(start_period) : '0;
 
   kg_sched_positioner #(
       .POSITION_W(POSITION_W)
@@ -269,7 +277,7 @@ module kg_sched_control
       .job_position        (job_position),
       .job_length          (cfg_length),
       .job_periods         (cfg_periods),
-      .job_period          (PERIOD_W'(start_period)),
+      .job_period          (job_period),
       .job_min_chips       (min_epoch_chips(cfg_band)),
       .job_secondary       (start_secondary),
       .job_secondary_length({cfg_data_secondary, cfg_pilot_secondary}),
@@ -400,8 +408,10 @@ module kg_sched_control
 
     if (state_q == ST_START_DATA) begin
       slew_value_q <= '0;
+      slew_start_q <= 1'b0;
     end else if (state_q == ST_SLEW_DATA) begin
       slew_value_q <= slew_loop_q ? read_loop_slew : read_command_slew;
+      slew_start_q <= !slew_loop_q && !read_started;
     end
 
     if (state_q == ST_STOP_DATA) begin

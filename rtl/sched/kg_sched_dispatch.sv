@@ -57,6 +57,7 @@ module kg_sched_dispatch
     output logic         [NUM_ENGINES-1:0]                    out_tic_valid,
 
     // What each engine was given, for its write-back
+    input  logic       [NUM_ENGINES-1:0]              writeback_taken,
     output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch,
     output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch,
     output logic       [NUM_ENGINES-1:0]              engine_mode_valid,
@@ -64,6 +65,7 @@ module kg_sched_dispatch
 );
 
   localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+  localparam int ENGINE_JOBS = 2;
 
   // ==========================================================================
   // Stage D
@@ -219,10 +221,23 @@ module kg_sched_dispatch
   // Dispatch registers
   // ==========================================================================
 
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCH_W-1:0] next_epoch;
+    logic               mode_valid;
+    loop_mode_e         mode;
+  } job_t;
+
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_dispatch
     logic load;
+    logic handshake;
+    job_t out_job_q;
+    job_t job_q     [ENGINE_JOBS];
+    logic take_q;
+    logic give_q;
 
     assign load = e_dispatch && (e_engine_q == ENGINE_INDEX_W'(engine));
+    assign handshake = out_valid[engine] && dispatch_ready[engine];
 
     always_ff @(posedge clk) begin
       if (!rst_n || restart) begin
@@ -236,20 +251,49 @@ module kg_sched_dispatch
 
     always_ff @(posedge clk) begin
       if (load) begin
-        out_channel[engine]       <= e_channel_q;
-        out_block[engine]         <= e_block_q;
-        out_start[engine]         <= !e_state_q.started;
-        out_cfg[engine]           <= e_cfg_q;
-        out_state[engine]         <= e_state_q;
-        out_update[engine]        <= merged;
-        out_tic_sample[engine]    <= e_tic_sample_q;
-        out_tic_valid[engine]     <= e_tic_valid_q;
-        engine_epoch[engine]      <= merged.epoch;
-        engine_next_epoch[engine] <= merged.epoch + 1'b1;
-        engine_mode_valid[engine] <= merged.loop_mode_valid;
-        engine_mode[engine]       <= merged.loop_mode;
+        out_channel[engine]    <= e_channel_q;
+        out_block[engine]      <= e_block_q;
+        out_start[engine]      <= !e_state_q.started;
+        out_cfg[engine]        <= e_cfg_q;
+        out_state[engine]      <= e_state_q;
+        out_update[engine]     <= merged;
+        out_tic_sample[engine] <= e_tic_sample_q;
+        out_tic_valid[engine]  <= e_tic_valid_q;
+        out_job_q.epoch        <= merged.epoch;
+        out_job_q.next_epoch   <= merged.epoch + 1'b1;
+        out_job_q.mode_valid   <= merged.loop_mode_valid;
+        out_job_q.mode         <= merged.loop_mode;
       end
     end
+
+    // The engine takes its next block while it still works on the current
+    // one, so the stage epoch and mode of each job it holds are kept in
+    // dispatch order and read back by its write-back. The engine drops its
+    // jobs on a restart, and so does this queue.
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        take_q <= 1'b0;
+        give_q <= 1'b0;
+      end else begin
+        if (handshake) begin
+          take_q <= !take_q;
+        end
+        if (writeback_taken[engine]) begin
+          give_q <= !give_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (handshake) begin
+        job_q[take_q] <= out_job_q;
+      end
+    end
+
+    assign engine_epoch[engine]      = job_q[give_q].epoch;
+    assign engine_next_epoch[engine] = job_q[give_q].next_epoch;
+    assign engine_mode_valid[engine] = job_q[give_q].mode_valid;
+    assign engine_mode[engine]       = job_q[give_q].mode;
   end
 
 endmodule

@@ -44,7 +44,7 @@ module kg_sched_positioner
   typedef enum logic [2:0] {
     OP_CHIP,    // s by L: q and r
     OP_BACK,    // s - BACK by L: chip of the context registers
-    OP_PERIOD,  // q by M
+    OP_PERIOD,  // q plus the base period by M
     OP_PILOT,   // secondary move, pilot
     OP_DATA     // secondary move, data
   } operation_e;
@@ -81,6 +81,7 @@ module kg_sched_positioner
   logic signed [      DIV_W-1:0]             back_quotient_q;
   logic        [  DIVISOR_W-1:0]             back_chip_q;
   logic        [   PERIOD_W-1:0]             period_q;
+  logic        [   PERIOD_W-1:0]             base_period_q;
   logic        [SECONDARY_W-1:0]             pilot_secondary_q;
   logic        [SECONDARY_W-1:0]             data_secondary_q;
 
@@ -97,6 +98,7 @@ module kg_sched_positioner
   logic signed [    DIV_W-1:0] move;
   logic signed [    DIV_W-1:0] move_q;
   logic signed [    DIV_W-1:0] back_position_q;
+  logic signed [    DIV_W-1:0] period_dividend_q;
   logic        [    MAG_W-1:0] magnitude_q;
   logic        [  DIVISOR_W:0] remainder_q;
   logic        [    MAG_W-1:0] quotient_q;
@@ -118,7 +120,7 @@ module kg_sched_positioner
       OP_CHIP: dividend = DIV_W'(position_q);
       OP_BACK: dividend = back_position_q;
       OP_PERIOD: begin
-        dividend = chip_quotient_q;
+        dividend = period_dividend_q;
         divisor  = DIVISOR_W'(periods_q);
       end
       OP_PILOT: begin
@@ -257,8 +259,9 @@ module kg_sched_positioner
   // The sums that feed the divider are registered, so that a step holds a
   // single carry chain. The settle state after each fix-up gives them a cycle.
   always_ff @(posedge clk) begin
-    move_q          <= move;
-    back_position_q <= DIV_W'(position_q) - DIV_W'(BACK);
+    move_q            <= move;
+    back_position_q   <= DIV_W'(position_q) - DIV_W'(BACK);
+    period_dividend_q <= chip_quotient_q + DIV_W'(base_period_q);
   end
 
   // Job capture and division steps
@@ -274,6 +277,7 @@ module kg_sched_positioner
       feedback_q         <= job_feedback;
       init_q             <= job_init;
       period_q           <= job_period;
+      base_period_q      <= job_period;
       step_q             <= '0;
     end
 

@@ -86,14 +86,14 @@ module tb_sched #(
   kg_if_record #(.BEATS(RECORD_BEATS)) queue_records ();
   kg_if_record #(.BEATS(RECORD_BEATS)) dump_ring ();
 
-  logic          [NUM_ENGINES-1:0]              engine_busy;
-  sched_status_t                                status;
-  logic                                         engine_clear;
-  logic                                         overrun_event;
-  logic          [      BANDS-1:0][INDEX_W-1:0] tic_sample;
-  logic          [      BANDS-1:0]              tic_valid;
+  logic          [ NUM_ENGINES-1:0]              engine_busy;
+  sched_status_t                                 status;
+  logic                                          engine_clear;
+  logic                                          overrun_event;
+  logic          [       BANDS-1:0][INDEX_W-1:0] tic_sample;
+  logic          [       BANDS-1:0]              tic_valid;
 
-  logic [NUM_CHANNELS-1:0][BAND_W-1:0] channel_band;
+  logic          [NUM_CHANNELS-1:0][ BAND_W-1:0] channel_band;
 
   kg_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -220,20 +220,26 @@ module tb_sched #(
   // Interface specification, code slew: chip r, period (s mod ML) div L,
   // lengthened when R = ML - (s mod ML) is below the minimum, and each
   // secondary index moved by q modulo its length. The LFSR states are those
-  // of chip (r - 16) mod L.
-  function automatic position_t slew_reference(input words_t words, input logic [31:0] slew);
+  // of chip (r - 16) mod L. A slew that names the start epoch is added to
+  // the start position m L + j instead of to zero.
+  function automatic position_t slew_reference(input words_t words, input logic [31:0] slew,
+                                               input logic at_start);
     position_t position;
     longint s;
     longint length;
     longint periods;
     longint epoch_chips;
     longint s_mod;
+    longint base_chip;
+    longint base_period;
 
     length = word_length(words);
     periods = word_periods(words);
     epoch_chips = length * periods;
-    s = longint'($signed(slew)) >>> 8;
-    s_mod = floor_mod(s, epoch_chips);
+    base_chip = at_start ? longint'(words[W_START_CHIP][13:0]) : 0;
+    base_period = at_start ? longint'(words[W_START_CHIP][31:24]) : 0;
+    s = (longint'($signed(slew)) >>> 8) + base_chip;
+    s_mod = floor_mod(s + base_period * length, epoch_chips);
 
     position.chip = 14'(floor_mod(s, length));
     position.period = 9'(s_mod / length);
@@ -403,6 +409,7 @@ module tb_sched #(
   int                                            loop_percent = 0;
   int                                            answer_delay_max = 4;
   int                                            record_ready_percent = 80;
+  int                                            engine_jobs = 1;
   logic                                          engines_on = 1'b0;
   int                                            restarts = 0;
   int                                            resets = 0;
@@ -901,7 +908,7 @@ module tb_sched #(
     end
     if (command_ok && command.slew_valid) begin
       position_t position;
-      position               = slew_reference(words_q[channel], command.slew_value);
+      position               = slew_reference(words_q[channel], command.slew_value, !state.started);
       merged.slew_valid      = 1'b1;
       merged.slew_value      = command.slew_value;
       merged.slew_fraction   = position.fraction;
@@ -912,7 +919,7 @@ module tb_sched #(
       merged.slew_data       = position.data;
     end else if (loop_ok && loop.slew_valid) begin
       position_t position;
-      position               = slew_reference(words_q[channel], loop.slew_value);
+      position               = slew_reference(words_q[channel], loop.slew_value, 1'b0);
       merged.slew_valid      = 1'b1;
       merged.slew_value      = loop.slew_value;
       merged.slew_fraction   = position.fraction;
@@ -1001,8 +1008,20 @@ module tb_sched #(
     return update;
   endfunction
 
+  typedef struct {
+    int                       channel;
+    int                       restart_mark;
+    logic [BLOCK_INDEX_W-1:0] block;
+    chan_cfg_t                cfg;
+    chan_state_t              state;
+    chan_update_t             update;
+  } engine_job_t;
+
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine
     logic busy = 1'b0;
+    engine_job_t jobs[$];
+    int jobs_held = 0;
+
     assign engine_busy[engine] = busy;
 
     initial begin
@@ -1026,20 +1045,16 @@ module tb_sched #(
         chan_state_t state;
         chan_update_t update;
         chan_update_t expected;
-        chan_state_t next;
-        logic boundary;
-        logic update_used;
-        logic stopped;
-        logic overrun;
-        logic dropped;
+        logic room;
 
         @(posedge clk);
+        room = jobs_held < engine_jobs;
         if (!(dispatch[engine].valid && dispatch[engine].ready)) begin
           if (ready_align != 0) begin
-            dispatch[engine].ready <= engines_on &&
+            dispatch[engine].ready <= engines_on && room &&
                 (dispatch[engine].ready || (cycle % ready_align == 0));
           end else begin
-            dispatch[engine].ready <= engines_on && ($urandom_range(0, 99) < ready_percent);
+            dispatch[engine].ready <= engines_on && room && ($urandom_range(0, 99) < ready_percent);
           end
           continue;
         end
@@ -1047,7 +1062,6 @@ module tb_sched #(
         // Block taken at this edge
         dispatch[engine].ready <= 1'b0;
         if (restart_pulse || !rst_n) continue;
-        busy         = 1'b1;
         restart_mark = restarts;
         channel      = int'(dispatch[engine].channel);
         block        = dispatch[engine].block;
@@ -1146,6 +1160,38 @@ module tb_sched #(
           end
         end
 
+        busy = 1'b1;
+        jobs_held++;
+        jobs.push_back('{channel, restart_mark, block, cfg, state, update});
+      end
+    end
+
+    // Jobs run in the order they were taken. With engine_jobs at 2 the next
+    // block is taken while the current one runs, as the engine prefetches.
+    initial begin
+      forever begin
+        int channel;
+        int restart_mark;
+        logic [BLOCK_INDEX_W-1:0] block;
+        chan_cfg_t cfg;
+        chan_state_t state;
+        chan_update_t update;
+        chan_state_t next;
+        logic boundary;
+        logic update_used;
+        logic stopped;
+        logic overrun;
+        logic dropped;
+
+        wait (jobs.size() != 0);
+        channel      = jobs[0].channel;
+        restart_mark = jobs[0].restart_mark;
+        block        = jobs[0].block;
+        cfg          = jobs[0].cfg;
+        state        = jobs[0].state;
+        update       = jobs[0].update;
+        void'(jobs.pop_front());
+
         // Block processing
         repeat ($urandom_range(0, delay_max)) @(posedge clk);
 
@@ -1228,7 +1274,8 @@ module tb_sched #(
           writeback[engine].valid <= 1'b0;
         end
 
-        busy = 1'b0;
+        jobs_held--;
+        busy = jobs_held != 0;
         taken_now[engine] = 1'b0;
         if (dropped || restarts != restart_mark) begin
           held[channel] = 1'b0;
@@ -1925,6 +1972,7 @@ module tb_sched #(
   initial begin
     engine_clear = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("JOBS=%d", engine_jobs)) engine_jobs = 1;
     reset_all();
 
     if (test_name == "all" || test_name == "window") test_window();
