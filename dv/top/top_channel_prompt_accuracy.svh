@@ -35,7 +35,7 @@ task automatic test_channel_prompt_accuracy();
   for (int band = 0; band < BANDS; band++) sample_settings.blank_enable[band] = 0;
   channel_test_start();
 
-  repeat (8) image.push_back('0);
+  repeat (SECONDARY_WORD_BASE + 6) image.push_back('0);
   put_code(sats[0], KGM_COMP_DATA, 0, image);
   fw_load_code(0, image);
 
