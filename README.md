@@ -43,8 +43,8 @@ The following table gives the state of each part of the block.
 | Sample rings with per-engine copies and the end-of-block slot check | built, unit tests |
 | Registers, interrupts and the software header (`rtl/include/kg_regs.h`) | built, unit and top-level tests |
 | DMA: four ring writers, code-memory and snapshot loads, AXI4 manager | built, unit tests, loads tested at the top |
-| Command queue | built, unit tests, at the top |
-| Scheduler, code memory, replica generator, correlator engines | see known issues |
+| Command queue, scheduler and context store, code memory | built, unit tests, channel tests at the top |
+| Replica generator and correlator engines | built, unit tests against an independent reference, channel tests at the top against the C model |
 | Loop engine, acquisition engine, measurement and time | not built |
 
 ## Building and testing
@@ -80,41 +80,54 @@ that produced it.
 | Layout build, router DRC violations | 0 | 0 | `make pnr` |
 | Layout build, routed netlist equal to the RTL | equal | equal | `make pnr` |
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`) |
-| Prompt against double-precision correlation | within 0.1 dB | not measured on the RTL (no engine at the top) | `make test` (`top_channel_prompt_accuracy`) |
-| Occupancy and overrun with 128 L5/E5a channels over 5 ms | at most 80%, no overrun | not measured (no engine at the top) | none yet |
+| Prompt against double-precision correlation | within 0.1 dB | 0.0315 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
+| Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
+| Occupancy and overrun with 128 L5/E5a channels over 5 ms | at most 80%, no overrun | not measured yet | none yet |
 | 41-bin 16,384-point search throughput | at least 1.8 samples a cycle | not measured (no acquisition engine) | none yet |
 | Acquisition detection at 42 dB-Hz | at least 95% of 200 cases | not measured (no acquisition engine) | none yet |
 | Arctangent error | within 2^-12 cycle | not measured (no loop engine) | none yet |
 
-The synthesis and layout figures are of the top as it stands. The engine and
-acquisition read ports of the rings and the record streams of the DMA are tied
-off there, so synthesis removes the ring RAMs and most of the DMA writers.
-Those units were synthesized alone and met 575 MHz, but were not laid out.
+The synthesis and layout figures were taken before the scheduler, code memory
+and engines joined the top. The rings' read ports and the DMA's record streams
+were tied off then, so synthesis removed the ring RAMs and most of the DMA
+writers. Those units, and the scheduler, command queue and engine, were
+synthesized alone and met 575 MHz by the estimate, but were not laid out.
 
 ## Known issues
 
-- The scheduler, code memory, replica generator and correlator engines are
-  not in `kg_top` yet. The channel window answers every access with SLVERR, a
-  START waits at the head of its channel's queue for ever, no dump is ever
-  written and the rings' engine ports are idle.
-- The seven `top_channel_*` tests are listed as known failures for that
-  reason. They stop at the first refused channel-window write.
+- `top_channel_deadline` is a known failure. A command found LATE for epoch
+  c + 1 can arrive before the dump of epoch c, and the C model then rolls back
+  a dump that the scoreboard has already taken, so the model trails the ring
+  by one epoch. The hardware's dumps were continuous in that run.
+- An epoch boundary that falls exactly on the end of a block is applied by
+  the engine with that block, so the scheduler stages epoch E + 1 while the
+  newest correlated sample is still in E - 1. A command naming c + 2 pushed
+  then is reported LATE, against section 5.3. This was found by reading the
+  code and has no test yet.
+- The engine's epoch split costs 2 cycles, plus about 15 with a slew and 1
+  to 2 with a TIC, against 1 cycle in the plan. A dispatch carries one TIC, so
+  two TICs in one block cannot both be latched, and the TIC latch record
+  carries a TIC number of 0 and a period truncated to 8 bits.
 - The loop engine, acquisition engine and measurement and time unit are not
   built. Their registers are plain storage, their records are never written,
-  `pps_out` stays low and `event_in` is ignored.
+  `pps_out` stays low and `event_in` is ignored. Tracking and Tong modes
+  therefore have no effect, and the PHASE_LOCK dump flag is always 0.
 - The two adaptive notches of each sub-band are not built. Their slots pass
   samples through and `MIT_NOTCH_FREQ` reads zero.
-- None of the requirements' targets except bit-exactness of the sample path
-  has been measured, because the units that produce them are missing.
+- The occupancy and overrun target, the acquisition targets and the
+  arctangent target have not been measured.
+- The synthesis and layout figures predate the channel path at the top, and
+  `make synth` and `make pnr` have not been run on the full top.
 - The timebase restart and `core_rst_n` fan out to the synchronous clears of
   the front end, mitigation and rings from one flop each, with only 18 to
-  43 ps of estimated slack. The load grows as units join.
+  43 ps of estimated slack. The load grows with the engines at the top.
 - The asynchronous clock groups of the constraints put no maximum-delay bound
   on the Gray-pointer and handshake crossings.
-- Only 18 of the 30 mutants are drawn, because the remaining units are not
-  built. Both allowed waivers are used (m006, m015), argued from the code and
-  not proved by an equivalence tool. Row m005 faults a checker line, because it
-  was drawn before the draw left checkers out.
+- 24 of the 30 mutants are drawn. The six left are for the loop, acquisition
+  and time units, which are not built. Both allowed waivers are used (m006,
+  m015), argued from the code and not proved by an equivalence tool. Row
+  m005 faults a checker line, because it was drawn before the draw left
+  checkers out.
 - Line and branch coverage and formal proofs are not run in CI yet.
 - The ingest unit testbench reads two internal signals of the design.
 - `top_clock_stop` allows the clock-loss interrupt up to 10 core cycles
@@ -122,3 +135,7 @@ Those units were synthesized alone and met 575 MHz, but were not laid out.
   specification times it from the sample's arrival in the core.
 - The end-of-block slot check of the rings cannot see a timebase restart
   during a read. It relies on every restart stopping every channel.
+- A START is seen by the scheduler only when it reaches the head of its
+  channel's queue, so a channel-window write between the push and that
+  moment is still accepted, although the specification counts the channel as
+  active from the push.
