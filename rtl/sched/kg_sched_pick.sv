@@ -19,27 +19,29 @@ module kg_sched_pick #(
   localparam int CH_W = $clog2(NUM_CHANNELS);
 
   // ==========================================================================
-  // Stage one: class and rotation
+  // Stage one: class
   // ==========================================================================
 
   logic [NUM_CHANNELS-1:0] vector_q;
-  logic [NUM_CHANNELS-1:0] upper_q;
   logic [NUM_CHANNELS-1:0] vector;
   logic [NUM_CHANNELS-1:0] above;
+  logic [NUM_CHANNELS-1:0] upper;
   logic [        CH_W-1:0] pointer_q;
 
   assign vector = (behind != '0) ? behind : ready;
-  assign above  = {NUM_CHANNELS{1'b1}} << pointer_q << 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       vector_q <= '0;
-      upper_q  <= '0;
     end else begin
       vector_q <= vector;
-      upper_q  <= vector & above;
     end
   end
+
+  // The rotation mask is taken from the pointer of the pick just made, not
+  // one stage earlier, so back-to-back picks keep going round.
+  assign above = {NUM_CHANNELS{1'b1}} << pointer_q << 1;
+  assign upper = vector_q & above;
 
   // ==========================================================================
   // Stage two: first set bit
@@ -63,7 +65,7 @@ module kg_sched_pick #(
   logic            last_valid_q;
   logic [CH_W-1:0] last_pick_q;
 
-  assign candidate    = (upper_q != '0) ? first_set(upper_q) : first_set(vector_q);
+  assign candidate    = (upper != '0) ? first_set(upper) : first_set(vector_q);
   assign repeat_pick  = last_valid_q && (last_pick_q == candidate);
   assign pick_valid   = enable && !flush && (vector_q != '0) && !repeat_pick;
   assign pick_channel = candidate;

@@ -211,4 +211,65 @@ module kg_async_fifo_checker #(
 
   // verilog_format: on
 
+  // ==========================================================================
+  // Order
+  // ==========================================================================
+
+  // Words in flight at a reset or clear of one side may be lost, so the
+  // scoreboard runs only from a reset of both sides together until the next
+  // reset or clear of either side. A reset of one side is caught on its edge
+  // without a clock, because the other clock may be stopped.
+  logic [WIDTH-1:0] expected_words     [$];
+  logic             order_armed = 1'b0;
+  int               expected_count;
+  logic [WIDTH-1:0] expected_head;
+  logic             wr_push;
+  logic             rd_pop;
+
+  assign wr_push = wr_valid && wr_ready;
+  assign rd_pop  = rd_valid && rd_ready;
+
+  always @(negedge wr_rst_n or negedge rd_rst_n) begin
+    if (wr_rst_n || rd_rst_n) begin
+      order_armed = 1'b0;
+    end
+  end
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n && !rd_rst_n) begin
+      expected_words.delete();
+      order_armed = 1'b1;
+    end else if (wr_clear) begin
+      order_armed = 1'b0;
+    end else if (order_armed && wr_push) begin
+      expected_words.push_back(wr_data);
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!wr_rst_n && !rd_rst_n) begin
+      expected_words.delete();
+      order_armed = 1'b1;
+    end else if (rd_clear) begin
+      order_armed = 1'b0;
+    end else if (order_armed && rd_pop && expected_words.size() != 0) begin
+      void'(expected_words.pop_front());
+    end
+  end
+
+  always_comb begin
+    expected_count = expected_words.size();
+    expected_head  = (expected_words.size() != 0) ? expected_words[0] : '0;
+  end
+
+  a_rd_order :
+  assert property (@(posedge rd_clk) disable iff (!order_armed || $sampled(
+      rd_paused
+  )) rd_pop |-> expected_count != 0 && rd_data == expected_head);
+
+  a_wr_order_room :
+  assert property (@(posedge wr_clk) disable iff (!order_armed || $sampled(
+      wr_paused
+  )) wr_push |-> expected_count < DEPTH);
+
 endmodule

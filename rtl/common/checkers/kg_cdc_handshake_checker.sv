@@ -146,4 +146,73 @@ module kg_cdc_handshake_checker #(
 
   // verilog_format: on
 
+  // ==========================================================================
+  // One delivery per word
+  // ==========================================================================
+
+  // A word in flight at a reset of one side may be lost, so the count runs
+  // only from a reset of both sides together until the next reset of either
+  // side. A reset of one side is caught on its edge without a clock, because
+  // the other clock may be stopped.
+  localparam int DELIVERY_EDGES = 4;
+
+  logic                    delivery_armed = 1'b0;
+  int unsigned             accepted_words;
+  int unsigned             delivered_words;
+  logic        [WIDTH-1:0] pending_word;
+  int unsigned             wait_edges;
+  logic                    src_accept;
+
+  assign src_accept = src_valid && src_ready;
+
+  always @(negedge src_rst_n or negedge dst_rst_n) begin
+    if (src_rst_n || dst_rst_n) begin
+      delivery_armed = 1'b0;
+    end
+  end
+
+  always @(posedge src_clk) begin
+    if (!src_rst_n && !dst_rst_n) begin
+      accepted_words  = 0;
+      delivered_words = 0;
+      delivery_armed  = 1'b1;
+    end else if (delivery_armed && src_accept) begin
+      accepted_words++;
+      pending_word = src_data;
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    if (!src_rst_n && !dst_rst_n) begin
+      accepted_words  = 0;
+      delivered_words = 0;
+      delivery_armed  = 1'b1;
+    end else if (delivery_armed && dst_valid) begin
+      delivered_words++;
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    if (!delivery_armed || accepted_words == delivered_words || dst_valid) begin
+      wait_edges <= 0;
+    end else begin
+      wait_edges <= wait_edges + 1;
+    end
+  end
+
+  a_accept_when_delivered :
+  assert property (@(posedge src_clk) disable iff (!delivery_armed || $sampled(
+      src_in_reset
+  )) src_accept |-> accepted_words == delivered_words);
+
+  a_delivery_once :
+  assert property (@(posedge dst_clk) disable iff (!delivery_armed || $sampled(
+      dst_in_reset
+  )) dst_valid |-> accepted_words == delivered_words + 1 && dst_data == pending_word);
+
+  a_delivery_bound :
+  assert property (@(posedge dst_clk) disable iff (!delivery_armed || $sampled(
+      dst_in_reset
+  )) wait_edges < DELIVERY_EDGES);
+
 endmodule

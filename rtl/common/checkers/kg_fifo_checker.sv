@@ -91,36 +91,53 @@ module kg_fifo_checker #(
       pop
   )));
 
+  a_full_throughput :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) count != '0 && int'(count) < DEPTH |-> wr_ready && rd_valid);
+
   // verilog_format: on
 
   // ==========================================================================
   // Order
   // ==========================================================================
 
-  logic [WIDTH-1:0] expected_words[$];
+  logic [WIDTH-1:0] expected_words [$];
+  int               expected_count;
+  logic [WIDTH-1:0] expected_head;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       expected_words.delete();
     end else begin
-      if (pop) begin
-        a_no_underflow :
-        assert (expected_words.size() != 0)
-        else $error("kg_fifo_checker: read from an empty FIFO");
-        if (expected_words.size() != 0) begin
-          a_order :
-          assert (rd_data == expected_words[0])
-          else $error("kg_fifo_checker: read %h, expected %h", rd_data, expected_words[0]);
-          void'(expected_words.pop_front());
-        end
+      if (pop && expected_words.size() != 0) begin
+        void'(expected_words.pop_front());
       end
       if (push) begin
         expected_words.push_back(wr_data);
-        a_no_overflow :
-        assert (expected_words.size() <= DEPTH)
-        else $error("kg_fifo_checker: more than %0d words held", DEPTH);
       end
     end
   end
+
+  always_comb begin
+    expected_count = expected_words.size();
+    expected_head  = (expected_words.size() != 0) ? expected_words[0] : '0;
+  end
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff ($sampled(in_reset)) pop |-> expected_count != 0);
+
+  a_order :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) pop && expected_count != 0 |-> rd_data == expected_head);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff ($sampled(
+      in_reset
+  )) push |-> expected_count - int'(pop) < DEPTH);
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff ($sampled(in_reset)) int'(count) == expected_count);
 
 endmodule
