@@ -74,7 +74,8 @@ that produced it.
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| Core clock slack, default build, netlist as written (slow corner) | 0 ps or more at 575 MHz | +73 ps | `make synth` |
+| Core clock slack, default build, by the layout estimate (slow corner) | 0 ps or more at 575 MHz | +41 ps (370,541 cells) | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -502 ps, on an unbuffered net of fan-out 35 to the scheduler's configuration RAM address | `make synth` |
 | Layout build, setup slack core / ADC clock, slow corner | 0 ps or more | +341 ps / +8,939 ps | `make pnr` |
 | Layout build, hold slack core / ADC clock, fast corner | 0 ps or more | +11.8 ps / +29.3 ps | `make pnr` |
 | Layout build, router DRC violations | 0 | 0 | `make pnr` |
@@ -87,11 +88,10 @@ that produced it.
 | Acquisition detection at 42 dB-Hz | at least 95% of 200 cases | not measured (no acquisition engine) | none yet |
 | Arctangent error | within 2^-12 cycle | not measured (no loop engine) | none yet |
 
-The synthesis and layout figures were taken before the scheduler, code memory
-and engines joined the top. The rings' read ports and the DMA's record streams
-were tied off then, so synthesis removed the ring RAMs and most of the DMA
-writers. Those units, and the scheduler, command queue and engine, were
-synthesized alone and met 575 MHz by the estimate, but were not laid out.
+The synthesis figures are of the whole top as it stands. The layout figures
+were taken before the scheduler, code memory and engines joined the top, when
+the rings' read ports and the DMA's record streams were tied off, so that
+layout held neither the ring RAMs nor most of the DMA writers.
 
 ## Known issues
 
@@ -116,8 +116,10 @@ synthesized alone and met 575 MHz by the estimate, but were not laid out.
   samples through and `MIT_NOTCH_FREQ` reads zero.
 - The occupancy and overrun target, the acquisition targets and the
   arctangent target have not been measured.
-- The synthesis and layout figures predate the channel path at the top, and
-  `make synth` and `make pnr` have not been run on the full top.
+- `make pnr` has not been run since the channel path joined the top. In
+  `make synth` of the full top, the scheduler's configuration RAM read
+  address fans out unbuffered to 35 macro pins and misses by 502 ps before
+  buffering. The layout estimate meets the clock by 41 ps, a thin margin.
 - The timebase restart and `core_rst_n` fan out to the synchronous clears of
   the front end, mitigation and rings from one flop each, with only 18 to
   43 ps of estimated slack. The load grows with the engines at the top.
