@@ -201,5 +201,36 @@ pnr:
 mutants:
 	@dv/mutants/run.sh
 
+# ============================================================================
+# Line and branch coverage (outside CI)
+# ============================================================================
+
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_TARGET     := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+# The top-level testbench becomes one coroutine of some 300,000 lines, which
+# the C++ compiler takes over half an hour to optimize. The models are
+# therefore compiled without optimization.
+COVERAGE_FLAGS      := --binary --timing --assert --coverage-line --coverage-user \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0
+
+.PHONY: coverage
+coverage:
+	@COVERAGE_DIR=$(COVERAGE_DIR) COVERAGE_TARGET=$(COVERAGE_TARGET) \
+	COVERAGE_EXCLUSIONS=$(COVERAGE_EXCLUSIONS) COVERAGE_FLAGS='$(COVERAGE_FLAGS)' \
+	COVERAGE_JOBS=$(NPROC) dv/coverage.sh
+
+# ============================================================================
+# Formal proofs at small sizes (outside CI)
+# ============================================================================
+
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT := 1800
+
+.PHONY: formal
+formal:
+	@FORMAL_DIR=$(FORMAL_DIR) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(NPROC) \
+	formal/run_proofs.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -52,7 +52,7 @@ module tb_axi_checker
 
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
-  logic        reset_seen;
+  logic        reset_seen = 1'b0;
 
   // Responses owed at a reset can still arrive during it, so the counts
   // restart when the reset ends.

@@ -853,7 +853,8 @@ module tb_corr;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    wait ((jobs_done == jobs_sent) && (jobs_sent > 0) && all_done());
+    // Polled each clock because Verilator does not wake a wait on a function call
+    while (!((jobs_done == jobs_sent) && (jobs_sent > 0) && all_done())) @(posedge clk);
     repeat (50) @(posedge clk);
 
     for (int ch = 0; ch < channel_count; ch++) begin
