@@ -63,6 +63,8 @@ make lint test elab mutants
 | `make mutants` | The joined rows of `dv/mutants/mutants.tsv`, deliberate one-line faults run on copies |
 | `make synth` | Synthesis of the default build at 575 MHz on the ASAP7 slow corner (outside CI) |
 | `make pnr` | Synthesis, layout and equivalence of the layout build: 32 channels, one engine, 4,096 points (outside CI) |
+| `make coverage` | Every passing test row under Verilator with line and branch coverage, figures per unit against 90% (outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes: FIFOs, handshake, command-queue links, channel pick (outside CI) |
 
 The tools that run each step, their versions and their options are in
 `tools/README.rst`. The C reference model is in `dv/model/`.
@@ -130,7 +132,13 @@ layout held neither the ring RAMs nor most of the DMA writers.
   m015), argued from the code and not proved by an equivalence tool. Row
   m005 faults a checker line, because it was drawn before the draw left
   checkers out.
-- Line and branch coverage and formal proofs are not run in CI yet.
+- Line and branch coverage and formal proofs are not run in CI yet. The one
+  complete `make coverage` run, taken while the engine testbench could not be
+  built under Verilator, gave at least 90% of lines and branches in ten
+  units; the engine (64% lines), replica generator (75%) and top (67%) fell
+  short. That run predates fixes to the coverage script, and no full run has
+  been made since. The command queue's formal proof covers its list logic at
+  4 and 8 entries only, not the 256 entries of the build.
 - The ingest unit testbench reads two internal signals of the design.
 - `top_clock_stop` allows the clock-loss interrupt up to 10 core cycles
   beyond the specified bound when timed from the last ADC edge, because the
