@@ -85,6 +85,7 @@ that produced it.
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`) |
 | Prompt against double-precision correlation | within 0.1 dB | 0.0315 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
+| Formal proofs at small sizes | every proof passes | 14 of 14 (one bounded at depth 10) | `make formal` |
 | Occupancy and overrun with 128 L5/E5a channels over 5 ms | at most 80%, no overrun | not measured yet | none yet |
 | 41-bin 16,384-point search throughput | at least 1.8 samples a cycle | not measured (no acquisition engine) | none yet |
 | Acquisition detection at 42 dB-Hz | at least 95% of 200 cases | not measured (no acquisition engine) | none yet |
