@@ -35,6 +35,10 @@ typedef struct {
 // model's records standing in for the ring, to check the test's own set-up.
 bit              model_only = 1'b0;
 
+// A test that clears compare_model leaves the channel model idle and does
+// its own checks on the ring records.
+bit              compare_model = 1'b1;
+
 bit              feed_running = 1'b0;
 longint unsigned feed_count = 0;
 longint unsigned feed_newest           [       BANDS];
@@ -56,6 +60,7 @@ longint          last_dump_epoch       [NUM_CHANNELS];
 longint unsigned last_dump_sample      [NUM_CHANNELS];
 
 int unsigned     ring_read_pointer = 0;
+int unsigned     ring_peak_records = 0;
 int unsigned     records_compared = 0;
 int unsigned     record_mismatches = 0;
 int unsigned     pushes_accepted = 0;
@@ -309,9 +314,10 @@ task automatic fw_push(input int channel, input logic [3:0] opcode, input int ar
 
   if (resp == RESP_OKAY) begin
     pushes_accepted++;
-    void'(kgm_chan_push(
-        channel, int'(opcode), argument, int'(tag), epoch, payload[31:0], payload[63:32]
-    ));
+    if (compare_model)
+      void'(kgm_chan_push(
+          channel, int'(opcode), argument, int'(tag), epoch, payload[31:0], payload[63:32]
+      ));
     if (model_only && near) kgm_chan_resolve(channel, int'(tag), 1);
   end else if (resp == RESP_SLVERR) begin
     pushes_refused++;
@@ -556,7 +562,7 @@ function automatic void route_record(input record_t r);
     fail($sformatf("dump ring holds a record of kind %0d", kind));
     return;
   end
-  if (!model_only && kind == KIND_STATUS && record_opcode(
+  if (!model_only && compare_model && kind == KIND_STATUS && record_opcode(
           r
       ) != OPCODE_START && (record_code(
           r
@@ -565,7 +571,7 @@ function automatic void route_record(input record_t r);
       ) == STATUS_LATE)) begin
     kgm_chan_resolve(channel, record_tag(r), record_code(r) == STATUS_APPLIED);
   end
-  if (!model_only && kind == KIND_STOP && (record_code(
+  if (!model_only && compare_model && kind == KIND_STOP && (record_code(
           r
       ) == STOP_OVERRUN || record_code(
           r
@@ -583,7 +589,7 @@ function automatic void route_record(input record_t r);
     KIND_STATUS: status_of[channel][record_tag(r)] = record_code(r);
     default: stop_reason[channel] = record_code(r);
   endcase
-  if (!model_only) hw_pending[channel].push_back(r);
+  if (!model_only && compare_model) hw_pending[channel].push_back(r);
 endfunction
 
 task automatic read_ring_record(input int unsigned offset, output record_t r);
@@ -623,6 +629,9 @@ task automatic drain_dump_ring();
       continue;
     end
     if (write_pointer != ring_read_pointer) begin
+      int unsigned waiting = ((write_pointer - ring_read_pointer) % size) / RECORD_BYTES;
+
+      if (waiting > ring_peak_records) ring_peak_records = waiting;
       while (ring_read_pointer != write_pointer) begin
         read_ring_record(ring_read_pointer, r);
         route_record(r);
@@ -635,6 +644,37 @@ task automatic drain_dump_ring();
     end
   end
 endtask
+
+// ============================================================================
+// Engine counters
+// ============================================================================
+
+// Reading ENG_BUSY_LO latches the other three words of the engine.
+task automatic fw_read_engine(input int engine, output longint unsigned busy,
+                              output longint unsigned total);
+  logic [15:0] base = REG_ENG_BASE + ENG_STRIDE * 16'(engine);
+  logic [31:0] busy_low;
+  logic [31:0] busy_high;
+  logic [31:0] total_low;
+  logic [31:0] total_high;
+
+  u_axil.read(base + ENG_BUSY_LO, busy_low);
+  u_axil.read(base + ENG_BUSY_HI, busy_high);
+  u_axil.read(base + ENG_TOTAL_LO, total_low);
+  u_axil.read(base + ENG_TOTAL_HI, total_high);
+  busy  = {busy_high[15:0], busy_low};
+  total = {total_high[15:0], total_low};
+endtask
+
+// Newest sample of the channel's band minus the end of its newest dump, or
+// its start sample before the first dump
+function automatic longint channel_lag(input int channel);
+  channel_plan_t plan = plans[channel];
+  longint unsigned done = (dumps_received[channel] != 0) ? last_dump_sample[channel] + 1 :
+      plan.start;
+
+  return longint'(feed_newest[plan.band]) - longint'(done);
+endfunction
 
 // ============================================================================
 // End of a channel test
@@ -666,6 +706,8 @@ task automatic channel_test_end();
   if (model_only) begin
     $display("tb_top: model_only: %0d records taken from the channel model, none compared",
              records_compared);
+  end else if (!compare_model) begin
+    $display("tb_top: ring records not compared with the channel model in this test");
   end else begin
     $display("tb_top: %0d records compared with the channel model, %0d differed", records_compared,
              record_mismatches);

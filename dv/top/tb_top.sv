@@ -440,6 +440,8 @@ module tb_top;
   `include "top_channel_deadline.svh"
   `include "top_channel_queue_retire.svh"
   `include "top_channel_prompt_accuracy.svh"
+  `include "top_occupancy.svh"
+  `include "top_overrun.svh"
 
   function automatic int unsigned total_errors();
     return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
@@ -466,6 +468,8 @@ module tb_top;
       "top_channel_deadline": test_channel_deadline();
       "top_channel_queue_retire": test_channel_queue_retire();
       "top_channel_prompt_accuracy": test_channel_prompt_accuracy();
+      "top_occupancy": test_occupancy(OCCUPANCY_ADC_SAMPLES);
+      "top_overrun": test_overrun();
       default: $fatal(1, "tb_top: no test named %s", test_name);
     endcase
 

@@ -115,6 +115,10 @@ package tb_top_pkg;
   localparam logic [15:0] REG_ENG_BASE = 16'h0320;
   localparam logic [15:0] ENG_STRIDE = 16'h0010;
   localparam logic [15:0] REG_ENG_CLEAR = 16'h0360;
+  localparam logic [15:0] ENG_BUSY_LO = 16'h0;
+  localparam logic [15:0] ENG_BUSY_HI = 16'h4;
+  localparam logic [15:0] ENG_TOTAL_LO = 16'h8;
+  localparam logic [15:0] ENG_TOTAL_HI = 16'hC;
 
   localparam logic [15:0] REG_CMD_WORD0 = 16'h0400;
   localparam logic [15:0] REG_CMD_WORD3 = 16'h040C;
@@ -167,6 +171,7 @@ package tb_top_pkg;
   localparam int CH_START_CYCLES = 19;
   localparam int CH_START_CODE_RATE = 20;
   localparam int CH_START_CARRIER_RATE = 21;
+  localparam int CH_STATE = 32;
 
   localparam int MOD_BPSK = 0;
   localparam int MOD_BOC11 = 1;
