@@ -86,7 +86,7 @@ that produced it.
 | Prompt against double-precision correlation | within 0.1 dB | 0.0315 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Formal proofs at small sizes | every proof passes | 14 of 14 (one bounded at depth 10) | `make formal` |
-| Occupancy and overrun with 128 L5/E5a channels over 5 ms | at most 80%, no overrun | not measured yet | none yet |
+| Occupancy and overrun with 128 L5/E5a channels over 5 ms (acquisition not running, it is not built) | at most 80%, no overrun | 58.5% on each engine, no overrun | `make test` (`top_occupancy`) |
 | 41-bin 16,384-point search throughput | at least 1.8 samples a cycle | not measured (no acquisition engine) | none yet |
 | Acquisition detection at 42 dB-Hz | at least 95% of 200 cases | not measured (no acquisition engine) | none yet |
 | Arctangent error | within 2^-12 cycle | not measured (no loop engine) | none yet |
@@ -97,6 +97,13 @@ the rings' read ports and the DMA's record streams were tied off, so that
 layout held neither the ring RAMs nor most of the DMA writers.
 
 ## Known issues
+
+- `top_overrun_seed7` is a known failure and shows data loss: when channel 56
+  overruns, its stop record names epoch 5 and next sample 15,360, but the dump
+  of epoch 4 (which ended at sample 14,647) never reaches the ring. Section
+  4.11 allows only the epoch in progress to go undumped.
+- `top_overrun` checks the ring records only. With the C model on, the model
+  rolls a stopped channel back past dumps the scoreboard has already taken.
 
 - `top_channel_deadline` is a known failure. A command found LATE for epoch
   c + 1 can arrive before the dump of epoch c, and the C model then rolls back
@@ -117,8 +124,8 @@ layout held neither the ring RAMs nor most of the DMA writers.
   therefore have no effect, and the PHASE_LOCK dump flag is always 0.
 - The two adaptive notches of each sub-band are not built. Their slots pass
   samples through and `MIT_NOTCH_FREQ` reads zero.
-- The occupancy and overrun target, the acquisition targets and the
-  arctangent target have not been measured.
+- The acquisition targets and the arctangent target have not been measured.
+  The occupancy target was measured without acquisition running.
 - `make pnr` has not been run since the channel path joined the top. In
   `make synth` of the full top, the scheduler's configuration RAM read
   address fans out unbuffered to 35 macro pins and misses by 502 ps before
