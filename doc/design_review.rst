@@ -71,8 +71,8 @@ following table.
      - The intact window is ``B_b - 6`` to ``B_b``. The slot tag changes
        with the first word of a new block and is checked at the end of each
        block read.
-     - ``ring_engines2`` (slot check against a read in progress), ``sched_all_e4`` (window edge), ``top_overrun`` (planned)
-     - passing in the units
+     - ``ring_engines2`` (slot check against a read in progress), ``sched_all_e4`` (window edge), ``top_overrun``, ``top_overrun_seed7``
+     - passing, except ``top_overrun_seed7`` (known failure, a dump lost on overrun)
    * - 5
      - A forward slew at an epoch boundary shortened that epoch, so an epoch
        of 1,024 samples could end twice in one block, and a slew of more
@@ -82,7 +82,7 @@ following table.
        index moves by ``q`` modulo its length. An epoch left below the
        minimum length is lengthened by one epoch length (see also row 9).
      - ``sched_all_e4`` (positioner), ``top_channel_slew_wrap``
-     - passing in the unit, known failure at the top
+     - passing
    * - 6
      - The two-cycle channel pick read the ready vector before the previous
        pick had set its held bit, so two engines that went idle in
@@ -100,7 +100,7 @@ following table.
      - On any stop, each queued command of the channel is retired with the
        status STOPPED. The epoch-order check restarts with each START.
      - ``cmdq_seed1``, ``top_channel_queue_retire``
-     - passing in the unit, known failure at the top
+     - passing
    * - 8
      - The code-memory port was budgeted at a quarter busy with four
        engines, but with 64-bit words it was near 64% before acquisition
@@ -120,7 +120,7 @@ following table.
      - The epoch keeps ``M L - (s mod M L)`` chips, and is lengthened by
        ``M L`` when that is below the sub-band's minimum epoch length.
      - ``sched_all_e4`` (positioner), ``top_channel_slew_wrap``
-     - passing in the unit, known failure at the top
+     - passing
    * - 10
      - The context held only the 32-bit carrier fraction. A TIC latch gave
        no whole cycles, so the carrier phase accumulated between two TICs
