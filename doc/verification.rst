@@ -294,8 +294,9 @@ random values drawn from its seed, so that no logic can rely on initial
 values. Every testbench has a cycle watchdog that fails the run. The runner
 stops a run after 600 s of wall-clock time and reports TIMEOUT, and reports
 a run that does not compile as BUILD-ERROR. Neither is a pass. A row marked
-``known-fail`` stays in the table and does not fail ``make test``. No row
-is marked so today.
+``known-fail`` stays in the table and does not fail ``make test``. Two rows
+are marked so today (``top_channel_deadline`` and ``top_overrun_seed7``),
+and both are among the README's known issues.
 
 1.7 Mutants
 -----------
@@ -960,11 +961,8 @@ documents only once that row has measured it.
      - State
    * - Prompt correlation within 0.1 dB of a double-precision correlation of
        the same samples
-     - ``make test``, row ``top_prompt_accuracy`` (planned)
-     - Not measured on the design. The engines are not in ``kg_top`` yet.
-       ``check_channel.py`` compares the model's fixed-point prompt with its
-       double-precision path outside ``make``, which checks the model's
-       arithmetic and not the design.
+     - ``make test``, row ``top_channel_prompt_accuracy``
+     - Measured: 0.0315 dB worst over 16 epochs of two channels.
    * - Arctangent within 2^-12 cycle of double-precision atan2
      - ``make test``, row ``loop_atan_accuracy`` (planned)
      - Not measurable. The loop engine is not built and its fixed-point
@@ -972,11 +970,9 @@ documents only once that row has measured it.
    * - With 128 channels on L5/E5a and acquisition running, no ring overrun
        over 5 ms of samples and engine occupancy at most 80%, from the
        engine counters
-     - ``make test``, row ``top_occupancy_l5`` (planned)
-     - Not measurable. The scheduler and engines are not in ``kg_top`` and
-       the acquisition engine is not built. ``corr_throughput_l8`` and
-       ``corr_throughput_l4`` print the word rate and switch cycles of one
-       engine on eight L5/E5a channels, which is not this target.
+     - ``make test``, row ``top_occupancy``
+     - Measured without acquisition, which is not built: 58.5% on each of
+       the two engines over 5 ms, and no overrun.
    * - A 41-bin, 16,384-point search sustains at least 1.8 samples per
        cycle
      - ``make test``, row ``acq_throughput`` (planned)
@@ -996,18 +992,16 @@ documents only once that row has measured it.
 
 The following is not covered by any test today.
 
-* The scheduler, correlator engines, replica generator and code memory are
-  not in ``kg_top``. They run only in unit testbenches, where the command
-  queue and the scheduler are each tested against a stand-in of the other.
-  No channel, dump or status record has been checked at the top level, and
-  no testbench calls the channel model yet.
+* ``top_channel_deadline`` and ``top_overrun`` cannot compare with the
+  channel model after a late command or a stop, because the model rolls back
+  past records the scoreboard has already taken.
 * The loop engine, the acquisition engine, the measurement and time unit and
   the adaptive notches are not built, and neither are their tests or the
   parts of the model they need.
-* No record reaches the rings at the top level. Ring pointers, full rings,
-  errors and coalescing are checked only in ``tb_dma``.
-* The top-level tests run only the default build. The other builds are
-  elaborated by ``make lint`` and exercised at unit level.
+* Ring errors, full rings and coalescing are checked only in ``tb_dma``.
+  At the top, records reach the dump ring but no error is injected there.
+* At the top, only ``top_register_map_small_build`` and the four
+  ``top_channel_rate_split`` rows run builds other than the default.
 * ``corr_ref.c`` and the channel model are two references for the same
   arithmetic, and no test compares them.
 * The corner-case counts printed by ``tb_corr`` and ``tb_sched`` are not
