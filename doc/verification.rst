@@ -346,17 +346,30 @@ counted in the following table.
      - 2
      - 2
      -
+   * - ``sched``
+     - 3
+     - 3
+     -
+   * - ``corr``
+     - 3
+     - 3
+     -
+   * - ``replica``
+     - 2
+     - 2
+     -
    * - Total
-     - 16
-     - 14
+     - 24
+     - 22
      - 2
 
 Row ``m005`` changes a checker line rather than the design, because it was
-drawn before the draw left checkers out. Fifteen of the 30 design faults are
-therefore drawn. The table allows at most two waived rows, and both are
-used. Neither waiver has been proved by an equivalence tool. The correlator
-engine, replica generator, scheduler and code memory have no rows yet.
-CI runs ``make mutants`` on the joined rows.
+drawn before the draw left checkers out, so 23 of the 30 design faults are
+drawn. The six rows still to come belong to the loop, acquisition and time
+units, which are not built. The table allows at most two waived rows, and
+both are used. Neither waiver has been proved by an equivalence tool. Rows
+removed because they did not build or their line went are recorded in the
+table's header. CI runs ``make mutants`` on the joined rows.
 
 2 Test plan
 ===========
