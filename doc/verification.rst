@@ -365,7 +365,7 @@ counted in the following table.
 
 Row ``m005`` changes a checker line rather than the design, because it was
 drawn before the draw left checkers out, so 23 of the 30 design faults are
-drawn. The six rows still to come belong to the loop, acquisition and time
+drawn. The seven rows still to come belong to the loop, acquisition and time
 units, which are not built. The table allows at most two waived rows, and
 both are used. Neither waiver has been proved by an equivalence tool. Rows
 removed because they did not build or their line went are recorded in the

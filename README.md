@@ -135,8 +135,8 @@ layout held neither the ring RAMs nor most of the DMA writers.
   43 ps of estimated slack. The load grows with the engines at the top.
 - The asynchronous clock groups of the constraints put no maximum-delay bound
   on the Gray-pointer and handshake crossings.
-- 24 of the 30 mutants are drawn. The six left are for the loop, acquisition
-  and time units, which are not built. Both allowed waivers are used (m006,
+- 23 of the 30 design faults of the mutant table are drawn. The seven left
+  are for the loop, acquisition and time units, which are not built. Both allowed waivers are used (m006,
   m015), argued from the code and not proved by an equivalence tool. Row
   m005 faults a checker line, because it was drawn before the draw left
   checkers out.
