@@ -78,10 +78,10 @@ that produced it.
 |--------|-------------|----------|-------------------------|
 | Core clock slack, default build, by the layout estimate (slow corner) | 0 ps or more at 575 MHz | +41 ps (370,541 cells) | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -502 ps, on an unbuffered net of fan-out 35 to the scheduler's configuration RAM address | `make synth` |
-| Layout build, setup slack core / ADC clock, slow corner | 0 ps or more | +341 ps / +8,939 ps | `make pnr` |
-| Layout build, hold slack core / ADC clock, fast corner | 0 ps or more | +11.8 ps / +29.3 ps | `make pnr` |
+| Layout build, worst setup slack, slow corner (core clock period at least 1,548 ps) | 0 ps or more | +190.9 ps | `make pnr` |
+| Layout build, worst hold slack, fast corner | 0 ps or more | +13.8 ps | `make pnr` |
 | Layout build, router DRC violations | 0 | 0 | `make pnr` |
-| Layout build, routed netlist equal to the RTL | equal | equal | `make pnr` |
+| Layout build, routed netlist equal to the RTL | equal | not decided: the check was still searching when this tree was landed | `make pnr` |
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`) |
 | Prompt against double-precision correlation | within 0.1 dB | 0.0315 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
@@ -91,10 +91,9 @@ that produced it.
 | Acquisition detection at 42 dB-Hz | at least 95% of 200 cases | not measured (no acquisition engine) | none yet |
 | Arctangent error | within 2^-12 cycle | not measured (no loop engine) | none yet |
 
-The synthesis figures are of the whole top as it stands. The layout figures
-were taken before the scheduler, code memory and engines joined the top, when
-the rings' read ports and the DMA's record streams were tied off, so that
-layout held neither the ring RAMs nor most of the DMA writers.
+The synthesis and layout figures are of the whole top as it stands, the
+layout at 32 channels, one engine and 4,096 points. An earlier layout, taken
+before the channel path joined the top, was proved equal to its RTL.
 
 ## Known issues
 
@@ -126,8 +125,9 @@ layout held neither the ring RAMs nor most of the DMA writers.
   samples through and `MIT_NOTCH_FREQ` reads zero.
 - The acquisition targets and the arctangent target have not been measured.
   The occupancy target was measured without acquisition running.
-- `make pnr` has not been run since the channel path joined the top. In
-  `make synth` of the full top, the scheduler's configuration RAM read
+- The equivalence check of the latest routed layout had not decided when
+  this tree was landed, so that layout is not yet proved equal to the RTL.
+  In `make synth` of the full top, the scheduler's configuration RAM read
   address fans out unbuffered to 35 macro pins and misses by 502 ps before
   buffering. The layout estimate meets the clock by 41 ps, a thin margin.
 - The timebase restart and `core_rst_n` fan out to the synchronous clears of
