@@ -81,7 +81,7 @@ that produced it.
 | Layout build, worst setup slack, slow corner (core clock period at least 1,548 ps) | 0 ps or more | +190.9 ps | `make pnr` |
 | Layout build, worst hold slack, fast corner | 0 ps or more | +13.8 ps | `make pnr` |
 | Layout build, router DRC violations | 0 | 0 | `make pnr` |
-| Layout build, routed netlist equal to the RTL | equal | not decided: the check was still searching when this tree was landed | `make pnr` |
+| Layout build, routed netlist equal to the RTL | equal | inconclusive (exit 2), which counts as a failure | `make pnr` |
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`) |
 | Prompt against double-precision correlation | within 0.1 dB | 0.0315 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
@@ -125,8 +125,10 @@ before the channel path joined the top, was proved equal to its RTL.
   samples through and `MIT_NOTCH_FREQ` reads zero.
 - The acquisition targets and the arctangent target have not been measured.
   The occupancy target was measured without acquisition running.
-- The equivalence check of the latest routed layout had not decided when
-  this tree was landed, so that layout is not yet proved equal to the RTL.
+- `make pnr` fails: the equivalence check of the latest routed layout ended
+  inconclusive (exit 2) after its hour, with 19,121 registers of the RTL left
+  unpaired. Its own diagnosis asks for the resets (`core_rst_n`, `adc_rst_n`)
+  to be named in the job, which the project's job file does not do yet.
   In `make synth` of the full top, the scheduler's configuration RAM read
   address fans out unbuffered to 35 macro pins and misses by 502 ps before
   buffering. The layout estimate meets the clock by 41 ps, a thin margin.
