@@ -4,6 +4,7 @@
 
 module kg_cmdq
   import kg_pkg::*;
+  import kg_cmdq_pkg::*;
 #(
     parameter int NUM_CHANNELS = 128
 ) (
@@ -25,231 +26,88 @@ module kg_cmdq
 );
 
   localparam int ENTRIES = CMD_QUEUE_DEPTH;
-  localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int LEVEL_W = ENTRY_W + 1;
   localparam int CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
   localparam int STARTS_OUTSTANDING = 4;
   localparam int RECORD_SLOTS = 2;
-  localparam int COUNT_HALF_W = 16;
 
-  localparam logic [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(ENTRIES);
-  localparam logic [31:0] CODE_RATE_MAX = 32'h8000_0000;
-  localparam logic [31:0] CODE_RATE_MAX_G1 = 32'h4000_0000;
-  localparam logic signed [TAP_OFFSET_W-1:0] TAP_HIGH = TAP_OFFSET_W'(TAP_OFFSET_MAX);
-  localparam logic signed [TAP_OFFSET_W-1:0] TAP_LOW = -TAP_HIGH;
-  localparam logic [3:0] LOOP_MODE_LAST = 4'(LOOP_BYPASS);
-  localparam logic [7:0] BANDWIDTH_LAST = 8'(BANDWIDTH_ENTRIES - 1);
   localparam logic [CHANNEL_W:0] CHANNEL_LIMIT = (CHANNEL_W + 1)'(NUM_CHANNELS);
 
   if (NUM_CHANNELS < 2 || NUM_CHANNELS > CHANNELS_MAX) begin : gen_channel_check
     $error("kg_cmdq: NUM_CHANNELS must be 2 to %0d", CHANNELS_MAX);
   end
 
-  // ==========================================================================
-  // Types
-  // ==========================================================================
-
-  typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [CHANNEL_ADDR_W-1:0] channel_index_t;
-
-  typedef struct packed {
-    logic [EPOCH_W-1:0] last_epoch;    // order check, since the last START
-    logic [EPOCH_W-1:0] staged_epoch;
-    entry_t             head;
-    entry_t             tail;
-  } channel_record_t;
-
-  // Command as stored, without its channel
-  typedef struct packed {
-    logic [31:0]          payload_high;
-    logic [31:0]          payload_low;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [CMD_TAG_W-1:0] tag;
-    logic [3:0]           argument;
-    command_e             opcode;
-  } entry_word_t;
-
-  typedef struct packed {
-    logic [31:0]          payload_high;
-    logic [31:0]          payload_low;
-    logic [EPOCH_W-1:0]   epoch;
-    logic [CMD_TAG_W-1:0] tag;
-    logic [3:0]           opcode;
-    command_status_e      status;
-    logic [CHANNEL_W-1:0] channel;
-    logic [BAND_W-1:0]    band;
-  } status_record_t;
-
-  typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_PUSH_ACCEPT,
-    ST_PUSH_LOOKUP,
-    ST_PUSH_COMPARE,
-    ST_PUSH_DECIDE,
-    ST_PUSH_APPLY,
-    ST_STAGE_ACCEPT,
-    ST_CHANNEL_READ,
-    ST_CHANNEL_LOAD,
-    ST_POP_READ,
-    ST_POP_EMIT,
-    ST_WALK_READ,
-    ST_WALK_COMPARE,
-    ST_WALK_EVAL,
-    ST_PRESENT_READ,
-    ST_PRESENT_LOAD,
-    ST_FINISH,
-    ST_STAGE_OUT
-  } state_e;
-
-  typedef enum logic [1:0] {
-    OP_STAGE,
-    OP_PRESENT,
-    OP_RESULT
-  } operation_e;
-
-  typedef enum logic [1:0] {
-    POP_ONE,
-    POP_STAGED,
-    POP_ALL
-  } pop_mode_e;
-
-  typedef enum logic [1:0] {
-    TURN_STAGE,
-    TURN_PUSH,
-    TURN_PRESENT
-  } turn_e;
-
-  // ==========================================================================
-  // Entry checks
-  // ==========================================================================
-
-  function automatic logic tap_out_of_range(input logic [TAP_OFFSET_W-1:0] offset);
-    return $signed(offset) < TAP_LOW || $signed(offset) > TAP_HIGH;
-  endfunction
-
-  function automatic logic field_error(
-      input command_e opcode, input logic [3:0] argument, input logic [31:0] payload_high,
-      input logic [31:0] payload_low, input logic [BAND_W-1:0] band);
-    logic [31:0] rate_max;
-    logic        taps_bad;
-    rate_max = (band == BAND_G1) ? CODE_RATE_MAX_G1 : CODE_RATE_MAX;
-    taps_bad = tap_out_of_range(payload_low[15:0]) || tap_out_of_range(payload_low[31:16]) ||
-        tap_out_of_range(payload_high[15:0]) || tap_out_of_range(payload_high[31:16]);
-    case (opcode)
-      CMD_START, CMD_STOP, CMD_CARRIER, CMD_SLEW: return argument != '0;
-      CMD_CODE_RATE: return argument != '0 || payload_low > rate_max;
-      CMD_TAP_OFFSETS: return argument != '0 || taps_bad;
-      CMD_LOOP_MODE: return argument > LOOP_MODE_LAST;
-      CMD_BANDWIDTH: return argument != '0 || payload_low[7:0] > BANDWIDTH_LAST;
-      default: return 1'b1;
-    endcase
-  endfunction
-
-  // Last pushed of a type wins, so fields are overwritten in list order
-  function automatic chan_update_t merge_command(
-      input chan_update_t update, input command_e opcode, input logic [1:0] mode,
-      input logic [31:0] payload_high, input logic [31:0] payload_low);
-    chan_update_t merged = update;
-    case (opcode)
-      CMD_STOP: merged.stop = 1'b1;
-      CMD_CODE_RATE: begin
-        merged.code_rate_valid = 1'b1;
-        merged.code_rate       = payload_low;
-      end
-      CMD_CARRIER: begin
-        merged.carrier_rate_valid = 1'b1;
-        merged.carrier_rate       = payload_low;
-      end
-      CMD_SLEW: begin
-        merged.slew_valid = 1'b1;
-        merged.slew_value = payload_low;
-      end
-      CMD_TAP_OFFSETS: begin
-        merged.taps_valid  = 1'b1;
-        merged.tap_offsets = {payload_high, payload_low};
-      end
-      CMD_LOOP_MODE: begin
-        merged.loop_mode_valid = 1'b1;
-        merged.loop_mode       = loop_mode_e'(mode);
-      end
-      CMD_BANDWIDTH: begin
-        merged.bandwidth_valid = 1'b1;
-        merged.bandwidth       = payload_low[7:0];
-      end
-      default:  ;
-    endcase
-    return merged;
-  endfunction
 
   // ==========================================================================
   // Sequencer state
   // ==========================================================================
 
-  state_e                             state_q;
-  operation_e                         operation_q;
-  pop_mode_e                          pop_mode_q;
-  command_status_e                    pop_status_q;
-  turn_e                              turn_q;
-  channel_index_t                     channel_q;
-  logic            [      BAND_W-1:0] band_q;
-  entry_word_t                        command_q;
-  logic            [   CHANNEL_W-1:0] command_channel_q;
-  stage_request_e                     request_q;
-  logic            [     EPOCH_W-1:0] request_epoch_q;
-  logic            [     EPOCH_W-1:0] target_q;
-  logic                               start_ok_q;
-  logic                               request_in_range_q;
-  channel_record_t                    list_q;
-  logic                               list_nonempty_q;
-  logic                               channel_busy_q;
-  logic                               channel_active_q;
-  logic                               channel_known_q;
-  entry_t                             walk_q;
-  logic                               walk_end_q;
-  logic                               entry_before_q;
-  logic                               entry_at_q;
-  chan_update_t                       update_q;
+  state_e                        state_q;
+  operation_e                    operation_q;
+  pop_mode_e                     pop_mode_q;
+  command_status_e               pop_status_q;
+  turn_e                         turn_q;
+  channel_index_t                channel_q;
+  logic            [ BAND_W-1:0] band_q;
+  stage_request_e                request_q;
+  logic            [EPOCH_W-1:0] request_epoch_q;
+  logic            [EPOCH_W-1:0] target_q;
+  logic                          start_ok_q;
+  logic                          request_in_range_q;
+  channel_record_t               list_q;
+  logic                          list_nonempty_q;
+  logic                          channel_busy_q;
+  logic                          channel_active_q;
+  logic                          channel_known_q;
+  entry_t                        walk_q;
+  logic                          walk_end_q;
+  logic                          entry_before_q;
+  logic                          entry_at_q;
+  chan_update_t                  update_q;
 
-  // Push checks
-  logic                               full_q;
-  logic                               bad_channel_q;
-  logic                               bad_field_q;
-  logic                               below_last_q;
-  logic                               not_after_staged_q;
-  logic                               push_is_start_q;
-  logic                               push_record_q;
-  logic                               push_queue_q;
-  logic                               push_accept_q;
-  command_status_e                    push_status_q;
+  // Entry check results
+  entry_word_t                   command_q;
+  logic                          bad_channel_q;
+  logic                          push_is_start_q;
+  logic                          push_record_q;
+  logic                          push_queue_q;
+  logic                          push_accept_q;
+  command_status_e               push_status_q;
+  logic                          rsp_valid_q;
+  logic                          rsp_refused_q;
 
   // Port registers
-  logic                               push_ready_q;
-  logic                               request_ready_q;
-  logic                               rsp_valid_q;
-  logic                               rsp_refused_q;
-  logic                               stage_valid_q;
-  logic                               start_valid_q;
-  channel_index_t                     start_channel_q;
-  logic            [     INDEX_W-1:0] start_sample_q;
-  logic            [     EPOCH_W-1:0] start_epoch_q;
-  logic            [COUNT_HALF_W-1:0] refused_low_q;
-  logic            [COUNT_HALF_W-1:0] refused_high_q;
+  logic                          push_ready_q;
+  logic                          request_ready_q;
+  logic                          stage_valid_q;
+  logic                          start_valid_q;
+  channel_index_t                start_channel_q;
+  logic            [INDEX_W-1:0] start_sample_q;
+  logic            [EPOCH_W-1:0] start_epoch_q;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          flag_write_q;
+  logic                          start_fifo_ready;
+  logic                          result_ready;
+  logic                          emit_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  logic                               entry_en;
-  logic                               entry_we;
-  entry_t                             entry_addr;
-  entry_word_t                        entry_wdata;
-  entry_word_t                        entry_rdata;
+  logic                          entry_en;
+  logic                          entry_we;
+  entry_t                        entry_addr;
+  entry_word_t                   entry_rdata;
 
-  logic                               channel_rd_en;
-  channel_index_t                     channel_rd_addr;
-  channel_record_t                    channel_rd_data;
-  logic                               channel_wr_en;
-  channel_record_t                    channel_wr_data;
+  logic                          channel_rd_en;
+  channel_index_t                channel_rd_addr;
+  channel_record_t               channel_rd_data;
+  logic                          channel_wr_en;
+  channel_record_t               channel_wr_data;
 
   // Command words
   kg_ram_sp #(
@@ -260,7 +118,7 @@ module kg_cmdq
       .en   (entry_en),
       .we   (entry_we),
       .addr (entry_addr),
-      .wdata(entry_wdata),
+      .wdata(command_q),
       .rdata(entry_rdata)
   );
 
@@ -311,189 +169,95 @@ module kg_cmdq
   );
 
   // Channel flags
-  logic [NUM_CHANNELS-1:0] busy_q;  // START queued or channel active
-  logic [NUM_CHANNELS-1:0] active_q;
-  logic [NUM_CHANNELS-1:0] staged_known_q;  // staged_epoch of the record is valid
-  logic [NUM_CHANNELS-1:0] nonempty_q;
+  logic         [NUM_CHANNELS-1:0] busy_q;
+  logic         [NUM_CHANNELS-1:0] active_q;
+  logic         [NUM_CHANNELS-1:0] staged_known_q;
+  logic         [NUM_CHANNELS-1:0] nonempty_q;
+  flag_update_t                    flag_update;
+  logic                            flag_write;
 
-  typedef struct packed {
-    logic set_busy;
-    logic clear_busy;
-    logic set_active;
-    logic clear_active;
-    logic set_known;
-    logic clear_known;
-    logic write_nonempty;
-    logic nonempty;
-  } flag_update_t;
-
-  flag_update_t                                      flag_update;
-  logic                                              flag_write;
-  flag_update_t                                      flag_update_q;
-  logic                                              flag_write_q;
-  channel_index_t                                    flag_channel_q;
+  kg_cmdq_flags #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) flags (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write         (flag_write),
+      .update        (flag_update),
+      .channel       (channel_q),
+      .write_q       (flag_write_q),
+      .busy_q        (busy_q),
+      .active_q      (active_q),
+      .staged_known_q(staged_known_q),
+      .nonempty_q    (nonempty_q)
+  );
 
   // ==========================================================================
   // Start bookkeeping
   // ==========================================================================
 
-  // STARTs in push order. A channel holds at most one START, so the FIFO
-  // never fills.
   logic                                              start_push;
   logic                                              start_pop;
   channel_index_t                                    start_pending_channel;
   logic           [      $clog2(NUM_CHANNELS+1)-1:0] start_count;
   logic           [$clog2(STARTS_OUTSTANDING+1)-1:0] presented_count;
   logic           [$clog2(STARTS_OUTSTANDING+1)-1:0] result_count;
-
-  // The sequencer decides on the registered counts, because the FIFO flags
-  // carry the reset, which reaches the whole block late. The start and result
-  // FIFOs cannot fill by construction, so their full flags are left to the
-  // checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              start_pending;
-  logic                                              start_fifo_ready;
-  logic                                              presented_valid;
-  logic                                              presented_ready;
-  logic                                              result_ready;
-  logic                                              result_valid;
-  logic                                              emit_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kg_fifo #(
-      .WIDTH(CHANNEL_ADDR_W),
-      .DEPTH(NUM_CHANNELS)
-  ) start_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(start_push),
-      .wr_ready(start_fifo_ready),
-      .wr_data (channel_q),
-      .rd_valid(start_pending),
-      .rd_ready(start_pop),
-      .rd_data (start_pending_channel),
-      .count   (start_count)
-  );
-
-  // Presented STARTs awaiting start_done, and their results
-  logic           start_accepted;
-  channel_index_t presented_channel;
-  logic           result_ok;
-  logic           result_pop;
+  logic                                              start_accepted;
+  channel_index_t                                    presented_channel;
+  logic                                              result_ok;
+  logic                                              result_pop;
 
   assign start_accepted = start_valid_q && stage.start_ready;
 
-  kg_fifo #(
-      .WIDTH(CHANNEL_ADDR_W),
-      .DEPTH(STARTS_OUTSTANDING)
-  ) presented_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(start_accepted),
-      .wr_ready(presented_ready),
-      .wr_data (start_channel_q),
-      .rd_valid(presented_valid),
-      .rd_ready(result_pop),
-      .rd_data (presented_channel),
-      .count   (presented_count)
-  );
-
-  kg_fifo #(
-      .WIDTH(1),
-      .DEPTH(STARTS_OUTSTANDING)
-  ) result_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(stage.start_done),
-      .wr_ready(result_ready),
-      .wr_data (stage.start_ok),
-      .rd_valid(result_valid),
-      .rd_ready(result_pop),
-      .rd_data (result_ok),
-      .count   (result_count)
+  kg_cmdq_starts #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .OUTSTANDING (STARTS_OUTSTANDING)
+  ) starts (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push             (start_push),
+      .push_channel     (channel_q),
+      .pop              (start_pop),
+      .pending_channel  (start_pending_channel),
+      .pending_count    (start_count),
+      .push_ready       (start_fifo_ready),
+      .present          (start_accepted),
+      .present_channel  (start_channel_q),
+      .done             (stage.start_done),
+      .done_ok          (stage.start_ok),
+      .result_pop       (result_pop),
+      .presented_channel(presented_channel),
+      .presented_count  (presented_count),
+      .result_ok        (result_ok),
+      .result_count     (result_count),
+      .result_ready     (result_ready)
   );
 
   // ==========================================================================
   // Status records
   // ==========================================================================
 
-  logic                                        emit_valid;
-  logic                                        emit_room;
-  status_record_t                              emit_record;
-  status_record_t                              out_record;
-  logic           [$clog2(RECORD_SLOTS+1)-1:0] record_count;
+  logic                              emit_room;
+  logic [$clog2(RECORD_SLOTS+1)-1:0] record_count;
 
-  kg_fifo #(
-      .WIDTH($bits(status_record_t)),
-      .DEPTH(RECORD_SLOTS)
-  ) record_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(emit_valid),
-      .wr_ready(emit_ready),
-      .wr_data (emit_record),
-      .rd_valid(records.valid),
-      .rd_ready(records.ready),
-      .rd_data (out_record),
-      .count   (record_count)
+  kg_cmdq_status #(
+      .SLOTS(RECORD_SLOTS)
+  ) status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .state_q       (state_q),
+      .push_record_q (push_record_q),
+      .command_q     (command_q),
+      .push_status_q (push_status_q),
+      .bad_channel_q (bad_channel_q),
+      .entry_rdata   (entry_rdata),
+      .pop_status_q  (pop_status_q),
+      .channel_q     (CHANNEL_W'(channel_q)),
+      .band_q        (band_q),
+      .entry_before_q(entry_before_q),
+      .emit_valid    (emit_valid),
+      .count         (record_count),
+      .records       (records)
   );
-
-  always_comb begin
-    records.data          = '0;
-    records.data[3:0]     = REC_COMMAND;
-    records.data[5:4]     = out_record.band;
-    records.data[12:6]    = out_record.channel;
-    records.data[19:16]   = out_record.status;
-    records.data[27:24]   = out_record.opcode;
-    records.data[39:32]   = out_record.tag;
-    records.data[95:64]   = out_record.epoch;
-    records.data[127:96]  = out_record.payload_low;
-    records.data[159:128] = out_record.payload_high;
-  end
-
-  // ==========================================================================
-  // Push outcome
-  // ==========================================================================
-
-  logic            outcome_record;
-  logic            outcome_queue;
-  logic            outcome_accept;
-  command_status_e outcome_status;
-
-  // Checked in the order of the entry-check table, after the full test
-  always_comb begin
-    outcome_record = 1'b0;
-    outcome_queue  = 1'b0;
-    outcome_accept = 1'b0;
-    outcome_status = STATUS_APPLIED;
-    if (full_q) begin
-      outcome_status = STATUS_QUEUE_FULL;
-    end else if (bad_channel_q) begin
-      outcome_record = 1'b1;
-      outcome_status = STATUS_BAD_CHANNEL;
-    end else if (bad_field_q) begin
-      outcome_record = 1'b1;
-      outcome_status = STATUS_BAD_FIELD;
-    end else if (push_is_start_q) begin
-      if (channel_busy_q) begin
-        outcome_record = 1'b1;
-        outcome_status = STATUS_NOT_IDLE;
-      end else begin
-        outcome_queue  = 1'b1;
-        outcome_accept = 1'b1;
-      end
-    end else if (!channel_busy_q || below_last_q) begin
-      outcome_record = 1'b1;
-      outcome_status = STATUS_OUT_OF_ORDER;
-    end else if (channel_known_q && not_after_staged_q) begin
-      outcome_record = 1'b1;
-      outcome_accept = 1'b1;
-      outcome_status = STATUS_LATE;
-    end else begin
-      outcome_queue  = 1'b1;
-      outcome_accept = 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Sequencer controls
@@ -556,6 +320,10 @@ module kg_cmdq
   assign start_pop = state_q == ST_IDLE && !result_waiting && grant_valid && grant == TURN_PRESENT;
   assign result_pop = state_q == ST_IDLE && result_count != '0;
 
+  // The window counts the channel as active from the accepted push on
+  assign stage.start_queued = rst_n && start_push;
+  assign stage.start_queued_channel = CHANNEL_W'(channel_q);
+
   // Free list
   assign entry_take = state_q == ST_PUSH_APPLY && push_queue_q;
 
@@ -570,11 +338,9 @@ module kg_cmdq
     end
   end
 
-  assign entry_mark  = state_q == ST_WALK_EVAL && !entry_before_q && entry_at_q;
+  assign entry_mark = state_q == ST_WALK_EVAL && !entry_before_q && entry_at_q;
 
   // Entry RAM port
-  assign entry_wdata = command_q;
-
   always_comb begin
     entry_en   = 1'b0;
     entry_we   = 1'b0;
@@ -650,39 +416,37 @@ module kg_cmdq
     end
   end
 
-  // Record source
-  always_comb begin
-    emit_valid               = 1'b0;
-    emit_record.payload_high = entry_rdata.payload_high;
-    emit_record.payload_low  = entry_rdata.payload_low;
-    emit_record.epoch        = entry_rdata.epoch;
-    emit_record.tag          = entry_rdata.tag;
-    emit_record.opcode       = entry_rdata.opcode;
-    emit_record.status       = pop_status_q;
-    emit_record.channel      = CHANNEL_W'(channel_q);
-    emit_record.band         = (band_q == 2'd3) ? '0 : band_q;
-    unique case (state_q)
-      ST_PUSH_APPLY: begin
-        emit_valid               = push_record_q;
-        emit_record.payload_high = command_q.payload_high;
-        emit_record.payload_low  = command_q.payload_low;
-        emit_record.epoch        = command_q.epoch;
-        emit_record.tag          = command_q.tag;
-        emit_record.opcode       = command_q.opcode;
-        emit_record.status       = push_status_q;
-        if (bad_channel_q) begin
-          emit_record.channel = '0;
-          emit_record.band    = '0;
-        end
-      end
-      ST_POP_EMIT: emit_valid = 1'b1;
-      ST_WALK_EVAL: begin
-        emit_valid         = entry_before_q;
-        emit_record.status = STATUS_LATE;
-      end
-      default:     ;
-    endcase
-  end
+  // ==========================================================================
+  // Entry checks
+  // ==========================================================================
+
+  kg_cmdq_push #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) push (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .accept         (state_q == ST_PUSH_ACCEPT),
+      .lookup         (state_q == ST_PUSH_LOOKUP),
+      .compare        (state_q == ST_PUSH_COMPARE),
+      .decide         (state_q == ST_PUSH_DECIDE),
+      .apply          (state_q == ST_PUSH_APPLY && push_go),
+      .request        (command.req_command),
+      .used           (used),
+      .band           (channel_band[channel_q]),
+      .channel_record (channel_rd_data),
+      .channel_busy   (channel_busy_q),
+      .channel_known  (channel_known_q),
+      .command_q      (command_q),
+      .bad_channel_q  (bad_channel_q),
+      .push_is_start_q(push_is_start_q),
+      .push_record_q  (push_record_q),
+      .push_queue_q   (push_queue_q),
+      .push_accept_q  (push_accept_q),
+      .push_status_q  (push_status_q),
+      .rsp_valid_q    (rsp_valid_q),
+      .rsp_refused_q  (rsp_refused_q),
+      .refused        (refused)
+  );
 
   // ==========================================================================
   // Sequencer
@@ -699,18 +463,12 @@ module kg_cmdq
       turn_q          <= TURN_STAGE;
       push_ready_q    <= 1'b0;
       request_ready_q <= 1'b0;
-      rsp_valid_q     <= 1'b0;
-      rsp_refused_q   <= 1'b0;
       stage_valid_q   <= 1'b0;
       start_valid_q   <= 1'b0;
-      refused_low_q   <= '0;
-      refused_high_q  <= '0;
       walk_end_q      <= 1'b0;
       list_nonempty_q <= 1'b0;
       start_ok_q      <= 1'b0;
     end else begin
-      rsp_valid_q <= 1'b0;
-
       if (start_accepted) begin
         start_valid_q <= 1'b0;
       end
@@ -749,15 +507,6 @@ module kg_cmdq
         // Push
         ST_PUSH_ACCEPT: begin
           push_ready_q <= 1'b0;
-          command_q <= '{
-              payload_high: command.req_command.payload_high,
-              payload_low: command.req_command.payload_low,
-              epoch: command.req_command.epoch,
-              tag: command.req_command.tag,
-              argument: command.req_command.argument,
-              opcode: command.req_command.opcode
-          };
-          command_channel_q <= command.req_command.channel;
           channel_q <= channel_index_t'(command.req_command.channel);
           state_q <= ST_PUSH_LOOKUP;
         end
@@ -767,44 +516,20 @@ module kg_cmdq
           channel_known_q <= staged_known_q[channel_q];
           list_nonempty_q <= nonempty_q[channel_q];
           band_q <= channel_band[channel_q];
-          full_q <= used == FULL_LEVEL;
-          bad_channel_q <= {1'b0, command_channel_q} >= CHANNEL_LIMIT;
-          push_is_start_q <= command_q.opcode == CMD_START;
-          bad_field_q <= field_error(
-              command_q.opcode,
-              command_q.argument,
-              command_q.payload_high,
-              command_q.payload_low,
-              channel_band[channel_q]
-          );
           state_q <= ST_PUSH_COMPARE;
         end
 
         ST_PUSH_COMPARE: begin
-          list_q             <= channel_rd_data;
-          below_last_q       <= command_q.epoch < channel_rd_data.last_epoch;
-          not_after_staged_q <= command_q.epoch <= channel_rd_data.staged_epoch;
-          state_q            <= ST_PUSH_DECIDE;
+          list_q  <= channel_rd_data;
+          state_q <= ST_PUSH_DECIDE;
         end
 
         ST_PUSH_DECIDE: begin
-          push_record_q <= outcome_record;
-          push_queue_q  <= outcome_queue;
-          push_accept_q <= outcome_accept;
-          push_status_q <= outcome_status;
-          state_q       <= ST_PUSH_APPLY;
+          state_q <= ST_PUSH_APPLY;
         end
 
         ST_PUSH_APPLY: begin
           if (push_go) begin
-            rsp_valid_q   <= 1'b1;
-            rsp_refused_q <= full_q;
-            if (full_q) begin
-              refused_low_q <= refused_low_q + 1'b1;
-              if (&refused_low_q) begin
-                refused_high_q <= refused_high_q + 1'b1;
-              end
-            end
             state_q <= ST_IDLE;
           end
         end
@@ -984,42 +709,6 @@ module kg_cmdq
   end
 
   // ==========================================================================
-  // Channel flags
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flag_write_q <= 1'b0;
-    end else begin
-      flag_write_q <= flag_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flag_write) begin
-      flag_update_q  <= flag_update;
-      flag_channel_q <= channel_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy_q         <= '0;
-      active_q       <= '0;
-      staged_known_q <= '0;
-      nonempty_q     <= '0;
-    end else if (flag_write_q) begin
-      if (flag_update_q.set_busy) busy_q[flag_channel_q] <= 1'b1;
-      if (flag_update_q.clear_busy) busy_q[flag_channel_q] <= 1'b0;
-      if (flag_update_q.set_active) active_q[flag_channel_q] <= 1'b1;
-      if (flag_update_q.clear_active) active_q[flag_channel_q] <= 1'b0;
-      if (flag_update_q.set_known) staged_known_q[flag_channel_q] <= 1'b1;
-      if (flag_update_q.clear_known) staged_known_q[flag_channel_q] <= 1'b0;
-      if (flag_update_q.write_nonempty) nonempty_q[flag_channel_q] <= flag_update_q.nonempty;
-    end
-  end
-
-  // ==========================================================================
   // Ports
   // ==========================================================================
 
@@ -1038,6 +727,5 @@ module kg_cmdq
   assign stage.start_epoch   = start_epoch_q;
 
   assign level               = used;
-  assign refused             = {refused_high_q, refused_low_q};
 
 endmodule

@@ -30,16 +30,23 @@ interface kg_if_stage;
   logic                     start_done;    // pulse, in start order
   logic                     start_ok;      // configuration passed its checks
 
+  // START accepted by the queue: the channel window treats the channel as
+  // active from this pulse on
+  logic                     start_queued;
+  logic [CHANNEL_W-1:0]     start_queued_channel;
+
   modport scheduler(
       output req_valid, input req_ready, output req_kind, output req_channel, output req_epoch,
       input stage_valid, output stage_ready, input stage_channel, input stage_update,
       input start_valid, output start_ready, input start_channel, input start_sample,
-      input start_epoch, output start_done, output start_ok
+      input start_epoch, output start_done, output start_ok, input start_queued,
+      input start_queued_channel
   );
   modport queue(
       input req_valid, output req_ready, input req_kind, input req_channel, input req_epoch,
       output stage_valid, input stage_ready, output stage_channel, output stage_update,
       output start_valid, input start_ready, output start_channel, output start_sample,
-      output start_epoch, input start_done, input start_ok
+      output start_epoch, input start_done, input start_ok, output start_queued,
+      output start_queued_channel
   );
 endinterface

@@ -25,6 +25,20 @@ package kg_corr_pkg;
   typedef logic [MULT_W-1:0] mult_t;
 
   // ==========================================================================
+  // Job slots
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    SLOT_EMPTY = 3'd0,
+    SLOT_PREP  = 3'd1,  // lane multiples and distance to the epoch end
+    SLOT_FILL  = 3'd2,  // replica window filling
+    SLOT_READY = 3'd3,
+    SLOT_RUN   = 3'd4,
+    SLOT_DRAIN = 3'd5,  // last pass in the pipeline
+    SLOT_WRITE = 3'd6   // write-back waiting for the records ahead of it
+  } slot_state_e;
+
+  // ==========================================================================
   // Pass tokens
   // ==========================================================================
 

@@ -156,6 +156,7 @@ module kg_corr_prep
   logic            [         QUOTIENT_W-1:0] quotient_q;
   logic            [                    3:0] bit_q;
   logic            [REMAINDER_W-REM_LOW_W:0] high_difference;
+  logic                                      ended_q;
 
   assign high_difference = {1'b0, remainder_q[REMAINDER_W-1:REM_LOW_W]} -
       {1'b0, divisor_q[REMAINDER_W-1:REM_LOW_W]} - (REMAINDER_W - REM_LOW_W + 1)'(low_difference_q[REM_LOW_W]);
@@ -234,12 +235,17 @@ module kg_corr_prep
       product_q      <= '0;
       product_step_q <= '0;
       addend_q       <= DISTANCE_W'(start_chip) + DISTANCE_W'(start_fraction[CHIP_FRAC_W]);
+      ended_q        <= (start_period == end_period);
     end
   end
 
-  // The sample count to the boundary is the quotient plus one
+  // The sample count to the boundary is the quotient plus one. A position
+  // saved with the period count at its end is the first sample of the next
+  // epoch, left by a job whose epoch ended on its last sample.
   always_comb begin
-    if (quotient_q == NO_BOUNDARY) begin
+    if (ended_q) begin
+      boundary_samples = '0;
+    end else if (quotient_q == NO_BOUNDARY) begin
       boundary_samples = NO_BOUNDARY;
     end else begin
       boundary_samples = quotient_q + 1'b1;

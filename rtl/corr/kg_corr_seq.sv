@@ -21,6 +21,7 @@ module kg_corr_seq
     input logic         [SLOTS-1:0]                                       slot_start_q,
     input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_block_q,
     input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_next_block_q,
+    input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_previous_block_q,
     input logic         [SLOTS-1:0]                                       boundary_inside,
     input logic         [SLOTS-1:0]                                       stop_inside,
     input logic         [SLOTS-1:0]                                       tic_inside,
@@ -91,6 +92,7 @@ module kg_corr_seq
   run_state_e                        run_state_q;
   logic         [BLOCK_OFFSET_W-1:0] position_q;
   logic                              boundary_done_q;
+  logic                              boundary_kept_q;
   logic                              tic_done_q;
   logic         [       EPOCH_W-1:0] epoch_q;
   logic         [SAMPLE_COUNT_W-1:0] count_q;
@@ -191,18 +193,42 @@ module kg_corr_seq
 
   logic [       39:0] last_sample;
   logic [INDEX_W-1:0] end_sample;
+  logic [INDEX_W-1:0] boundary_sample;
+  logic [INDEX_W-1:0] resume_sample;
+  logic [EPOCH_W-1:0] resume_epoch;
+  logic               boundary_lost;
 
-  // Sample indices are formed without a carry into the block index: the
-  // boundary is at least one sample into the block, and a job that runs to
-  // the block end takes the next block index prepared at dispatch.
-  assign last_sample = {
-    slot_block_q[run_slot_q][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[run_slot_q] - 1'b1)
-  };
+  // Sample indices are formed without a carry into the block index. A job
+  // that runs to the block end takes the next block index prepared at
+  // dispatch, and an epoch that ended with the block before is dumped at
+  // offset 0 with the previous block index.
+  assign last_sample = (job_boundary[run_slot_q] == '0) ?
+      {slot_previous_block_q[run_slot_q][39-BLOCK_SHIFT:0], {BLOCK_SHIFT{1'b1}}} :
+      {slot_block_q[run_slot_q][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[run_slot_q] - 1'b1)};
   assign end_sample  = (job_end[run_slot_q] == BLOCK_END) ?
       {slot_next_block_q[run_slot_q], BLOCK_SHIFT'(0)} :
       {slot_block_q[run_slot_q], BLOCK_SHIFT'(job_end[run_slot_q])};
-  assign dump_allowed = run_cfg.dump_enable && !(slot_bad[run_slot_q] &&
-      (slot_bad_word[run_slot_q] <= 7'((job_boundary[run_slot_q] - 1'b1) >> LANE_BITS)));
+  assign boundary_sample = {slot_block_q[run_slot_q], BLOCK_SHIFT'(job_boundary[run_slot_q])};
+  assign boundary_lost = slot_bad[run_slot_q] && (job_boundary[run_slot_q] != '0) &&
+      (slot_bad_word[run_slot_q] <= 7'((job_boundary[run_slot_q] - 1'b1) >> LANE_BITS));
+  assign dump_allowed = run_cfg.dump_enable && !boundary_lost;
+
+  // After a failed slot check the job hands back the position after the last
+  // epoch it finished, so that the stop record names the epoch in progress.
+  // The words of an epoch are checked before the boundary pass, and every
+  // word of the job before its end pass.
+  always_comb begin
+    resume_sample = end_sample;
+    resume_epoch  = epoch_q;
+    if (slot_bad[run_slot_q]) begin
+      if (boundary_kept_q) begin
+        resume_sample = boundary_sample;
+      end else begin
+        resume_sample = run_context.next_sample;
+        resume_epoch  = run_context.epoch;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -311,6 +337,7 @@ module kg_corr_seq
       RUN_IDLE: begin
         position_q      <= job_first[run_slot_q];
         boundary_done_q <= 1'b0;
+        boundary_kept_q <= 1'b0;
         tic_done_q      <= 1'b0;
         epoch_q         <= run_context.epoch;
         count_q         <= run_context.sample_count;
@@ -352,6 +379,7 @@ module kg_corr_seq
             issue_q.dump <= dump_allowed;
             issue_q.epoch_start <= 1'b1;
             boundary_done_q <= 1'b1;
+            boundary_kept_q <= !boundary_lost;
             boundary_seen_q[run_slot_q] <= 1'b1;
             dump_epoch_q[run_slot_q] <= epoch_q;
             dump_count_q[run_slot_q] <= count_q + SAMPLE_COUNT_W'(count_pending_q);
@@ -401,8 +429,8 @@ module kg_corr_seq
 
     // Write-back fields known when the job ends
     if (run_finish) begin
-      result_q[run_slot_q].next_sample <= end_sample;
-      result_q[run_slot_q].epoch <= epoch_q;
+      result_q[run_slot_q].next_sample <= resume_sample;
+      result_q[run_slot_q].epoch <= resume_epoch;
       result_q[run_slot_q].lengthened <= lengthened_q;
       result_q[run_slot_q].code_rate <= rate_new_q ? new_code_rate[run_slot_q] : run_context.code_rate;
       result_q[run_slot_q].carrier_rate <= rate_new_q ? new_carrier_rate[run_slot_q] :

@@ -7,8 +7,7 @@ module kg_sched
   import kg_sched_pkg::*;
 #(
     parameter int NUM_CHANNELS = 128,
-    parameter int NUM_ENGINES  = 2,
-    parameter bit LOOP_PRESENT = 1'b0
+    parameter int NUM_ENGINES  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,9 +22,15 @@ module kg_sched
     kg_if_writeback.scheduler writeback[NUM_ENGINES],
     input logic [NUM_ENGINES-1:0] engine_busy,
 
-    kg_if_record.sink   engine_dumps [NUM_ENGINES],
-    kg_if_record.sink   queue_records,
-    kg_if_record.source dump_ring,
+    kg_if_record.sink engine_dumps [NUM_ENGINES],
+    kg_if_record.sink queue_records,
+    kg_if_dump.source dump_ring,
+
+    output logic                         loop_cfg_valid,
+    output logic         [CHANNEL_W-1:0] loop_cfg_channel,
+    output loop_cfg_t                    loop_cfg,
+    output logic         [CHANNEL_W-1:0] loop_status_channel,
+    input  loop_status_t                 loop_status,
 
     output logic [NUM_CHANNELS-1:0][BAND_W-1:0] channel_band,
 
@@ -33,15 +38,12 @@ module kg_sched
     input  logic          engine_clear,
     output logic          overrun_event,
 
-    input logic [BANDS-1:0][INDEX_W-1:0] tic_sample,
-    input logic [BANDS-1:0]              tic_valid
+    kg_if_tic.scheduler tic,
+    kg_if_record.source tic_latches
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
-  localparam int STATE_W = $bits(chan_state_t);
-  localparam int UPDATE_W = $bits(chan_update_t);
-  localparam int SLEW_W = $bits(slew_position_t);
   localparam int REQUEST_W = $bits(stage_request_e) + CHANNEL_W + EPOCH_W;
   localparam int SOURCES = NUM_ENGINES + 2;
   localparam int SOURCE_QUEUE = NUM_ENGINES;
@@ -75,7 +77,20 @@ module kg_sched
   logic        [    SOURCES-1:0]                source_ready;
   logic        [    SOURCES-1:0][ RECORD_W-1:0] source_data;
 
+  // TIC latches, split off the engine records
+  logic        [NUM_ENGINES-1:0]                writeback_latched;
+  logic        [NUM_ENGINES-1:0]                engine_latch;
+  logic        [NUM_ENGINES-1:0]                latch_ready;
+  logic        [NUM_ENGINES-1:0]                record_ready;
+
   assign restart = timebase.restart;
+
+  // Latch records are taken by the TIC path, all others by the dump queue
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      record_ready[engine] = engine_latch[engine] ? latch_ready[engine] : source_ready[engine];
+    end
+  end
 
   // Dispatch payload, one set per engine
   logic         [NUM_ENGINES-1:0][    CHANNEL_W-1:0] dispatch_channel;
@@ -109,22 +124,24 @@ module kg_sched
     assign writeback_overrun[engine]     = writeback[engine].overrun;
     assign writeback[engine].ready       = writeback_ready[engine];
 
-    assign source_valid[engine]          = engine_dumps[engine].valid;
+    assign writeback_latched[engine]     = writeback[engine].tic_latched;
+    assign source_valid[engine]          = engine_dumps[engine].valid && !engine_latch[engine];
     assign source_data[engine]           = engine_dumps[engine].data;
-    assign engine_dumps[engine].ready    = source_ready[engine];
+    assign engine_dumps[engine].ready    = record_ready[engine];
   end
 
-  logic                 request_valid;
-  logic                 request_ready;
-  logic [CHANNEL_W-1:0] request_channel;
-  logic                 answer_valid;
-  logic                 answer_ready;
-  logic [CHANNEL_W-1:0] answer_channel;
-  logic                 ring_valid;
-  logic                 ring_ready;
-  logic [ RECORD_W-1:0] ring_data;
+  logic                       request_valid;
+  logic                       request_ready;
+  logic       [CHANNEL_W-1:0] request_channel;
+  logic                       answer_valid;
+  logic                       answer_ready;
+  logic       [CHANNEL_W-1:0] answer_channel;
+  logic                       ring_valid;
+  logic                       ring_ready;
+  logic       [ RECORD_W-1:0] ring_data;
+  dump_side_t                 ring_side;
 
-  logic [     CH_W-1:0] stage_index;
+  logic       [     CH_W-1:0] stage_index;
 
   assign request_ready              = stage.req_ready;
   assign stage_index                = CH_W'(answer_channel);
@@ -133,6 +150,7 @@ module kg_sched
   assign ring_ready                 = dump_ring.ready;
   assign dump_ring.valid            = ring_valid;
   assign dump_ring.data             = ring_data;
+  assign dump_ring.side             = ring_side;
 
   assign source_valid[SOURCE_QUEUE] = queue_records.valid;
   assign source_data[SOURCE_QUEUE]  = queue_records.data;
@@ -142,182 +160,100 @@ module kg_sched
   // Channel flags
   // ==========================================================================
 
-  logic       [NUM_CHANNELS-1:0]             active_q;
-  logic       [NUM_CHANNELS-1:0]             starting_q;
-  logic       [NUM_CHANNELS-1:0]             held_q;
-  logic       [NUM_CHANNELS-1:0]             halting_q;
-  halt_e      [NUM_CHANNELS-1:0]             halt_kind_q;
-  logic       [NUM_CHANNELS-1:0]             outstanding_q;
-  logic       [NUM_CHANNELS-1:0]             slew_command_q;
-  logic       [NUM_CHANNELS-1:0]             slew_loop_q;
-  logic       [NUM_CHANNELS-1:0]             loop_pending_q;
-  logic       [NUM_CHANNELS-1:0]             loop_written_q;
-  logic       [NUM_CHANNELS-1:0][ LAG_W-1:0] lag_q;
-  logic       [NUM_CHANNELS-1:0][BAND_W-1:0] band_q;
-  loop_mode_e [NUM_CHANNELS-1:0]             mode_q;
-  logic       [NUM_CHANNELS-1:0][       7:0] overrun_stops_q;
-  logic       [NUM_CHANNELS-1:0][       2:0] last_reason_q;
-
-  logic       [NUM_CHANNELS-1:0]             ready;
-  logic       [NUM_CHANNELS-1:0]             behind;
-  logic       [NUM_CHANNELS-1:0]             window_active;
-  logic       [NUM_CHANNELS-1:0]             start_blocked;
-  logic       [NUM_CHANNELS-1:0]             stop_eligible;
-
-  always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      ready[channel] = active_q[channel] && !held_q[channel] && !halting_q[channel] &&
-          !outstanding_q[channel] && !slew_command_q[channel] && !slew_loop_q[channel] &&
-          !(LOOP_PRESENT && loop_pending_q[channel]) && !lag_q[channel][LAG_W-1];
-      behind[channel] = ready[channel] && ($signed(lag_q[channel]) >= $signed(LAG_W'(LAG_BEHIND)));
-    end
-  end
-
-  assign window_active = active_q | starting_q;
-  assign start_blocked = active_q | starting_q | held_q | halting_q | outstanding_q;
-  assign stop_eligible = halting_q & ~outstanding_q & ~held_q;
-
-  // ==========================================================================
-  // Context read arbitration
-  // ==========================================================================
-
-  // The dispatch pipeline reads every context RAM in stage C. The sequencer
-  // and the window read in a cycle that stage C leaves free, and a pending
-  // side read blocks the next pick, so it waits at most one cycle.
-  logic                 control_read_valid;
-  logic [CHANNEL_W-1:0] control_read_channel;
-  logic                 window_read_valid;
-  logic [CHANNEL_W-1:0] window_read_channel;
-  logic                 control_read_grant;
-  logic                 window_read_grant;
-  logic                 side_request;
-  logic                 c_valid_q;
-  logic [CHANNEL_W-1:0] c_channel_q;
-  logic                 read_enable;
-  logic [     CH_W-1:0] read_address;
-
-  assign side_request       = control_read_valid || window_read_valid;
-  assign control_read_grant = control_read_valid && !c_valid_q;
-  assign window_read_grant  = window_read_valid && !control_read_valid && !c_valid_q;
-  assign read_enable        = c_valid_q || control_read_grant || window_read_grant;
-
-  always_comb begin
-    if (c_valid_q) begin
-      read_address = CH_W'(c_channel_q);
-    end else if (control_read_valid) begin
-      read_address = CH_W'(control_read_channel);
-    end else begin
-      read_address = CH_W'(window_read_channel);
-    end
-  end
+  logic           [NUM_CHANNELS-1:0]             active_q;
+  logic           [NUM_CHANNELS-1:0]             halting_q;
+  halt_e          [NUM_CHANNELS-1:0]             halt_kind_q;
+  logic           [NUM_CHANNELS-1:0]             outstanding_q;
+  logic           [NUM_CHANNELS-1:0]             slew_command_q;
+  logic           [NUM_CHANNELS-1:0]             slew_loop_q;
+  logic           [NUM_CHANNELS-1:0]             loop_written_q;
+  logic           [NUM_CHANNELS-1:0][BAND_W-1:0] band_q;
+  loop_mode_e     [NUM_CHANNELS-1:0]             mode_q;
+  logic           [NUM_CHANNELS-1:0][       7:0] overrun_stops_q;
+  logic           [NUM_CHANNELS-1:0][       2:0] last_reason_q;
+  logic           [NUM_CHANNELS-1:0]             ready;
+  logic           [NUM_CHANNELS-1:0]             behind;
+  logic           [NUM_CHANNELS-1:0]             window_active;
+  logic           [NUM_CHANNELS-1:0]             ahead;
+  logic           [NUM_CHANNELS-1:0]             start_blocked;
+  logic           [NUM_CHANNELS-1:0]             stop_eligible;
 
   // ==========================================================================
   // Context RAMs
   // ==========================================================================
 
-  cfg_words_t                     cfg_rdata;
-  chan_state_t                    state_rdata;
-  chan_update_t                   command_rdata;
-  chan_update_t                   loop_rdata;
-  slew_position_t                 slew_command_rdata;
-  slew_position_t                 slew_loop_rdata;
+  logic                                          control_read_valid;
+  logic           [   CHANNEL_W-1:0]             control_read_channel;
+  logic                                          window_read_valid;
+  logic           [   CHANNEL_W-1:0]             window_read_channel;
+  logic                                          control_read_grant;
+  logic                                          window_read_grant;
+  logic                                          side_request;
+  logic                                          c_valid_q;
+  logic           [   CHANNEL_W-1:0]             c_channel_q;
+  logic                                          pick_valid;
+  logic           [        CH_W-1:0]             pick_channel;
 
-  logic                           cfg_write_valid;
-  logic           [CHANNEL_W-1:0] cfg_write_channel;
-  cfg_words_t                     cfg_write_data;
+  cfg_words_t                                    cfg_rdata;
+  chan_state_t                                   state_rdata;
+  chan_update_t                                  command_rdata;
+  chan_update_t                                  loop_rdata;
+  slew_position_t                                slew_command_rdata;
+  slew_position_t                                slew_loop_rdata;
 
-  // Band of every channel, for the command queue's rate check
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      channel_band <= '0;
-    end else if (cfg_write_valid && int'(cfg_write_channel) < NUM_CHANNELS) begin
-      channel_band[cfg_write_channel] <= cfg_write_data[0][BAND_W-1:0];
-    end
-  end
-  logic                           state_write_enable;
-  logic           [     CH_W-1:0] state_write_address;
-  chan_state_t                    state_write_data;
-  logic                           slew_write_valid;
-  logic                           slew_write_loop;
-  logic           [CHANNEL_W-1:0] slew_write_channel;
-  slew_position_t                 slew_write_data;
+  logic                                          cfg_write_valid;
+  logic           [   CHANNEL_W-1:0]             cfg_write_channel;
+  cfg_words_t                                    cfg_write_data;
+  logic                                          state_write_enable;
+  logic           [        CH_W-1:0]             state_write_address;
+  chan_state_t                                   state_write_data;
+  logic                                          slew_write_valid;
+  logic                                          slew_write_loop;
+  logic           [   CHANNEL_W-1:0]             slew_write_channel;
+  slew_position_t                                slew_write_data;
+  logic           [        CH_W-1:0]             loop_index;
 
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(CFG_W)
-  ) cfg_ram_inst (
-      .clk    (clk),
-      .wr_en  (cfg_write_valid),
-      .wr_addr(CH_W'(cfg_write_channel)),
-      .wr_data(cfg_write_data),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(cfg_rdata)
-  );
+  assign loop_index = CH_W'(loop_stage.channel);
 
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(STATE_W)
-  ) state_ram_inst (
-      .clk    (clk),
-      .wr_en  (state_write_enable),
-      .wr_addr(state_write_address),
-      .wr_data(state_write_data),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(state_rdata)
-  );
-
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(UPDATE_W)
-  ) command_ram_inst (
-      .clk    (clk),
-      .wr_en  (answer_valid && rst_n),
-      .wr_addr(stage_index),
-      .wr_data(stage.stage_update),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(command_rdata)
-  );
-
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(UPDATE_W)
-  ) loop_ram_inst (
-      .clk    (clk),
-      .wr_en  (loop_stage.valid && rst_n),
-      .wr_addr(CH_W'(loop_stage.channel)),
-      .wr_data(loop_stage.update),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(loop_rdata)
-  );
-
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(SLEW_W)
-  ) slew_command_ram_inst (
-      .clk    (clk),
-      .wr_en  (slew_write_valid && !slew_write_loop),
-      .wr_addr(CH_W'(slew_write_channel)),
-      .wr_data(slew_write_data),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(slew_command_rdata)
-  );
-
-  kg_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(SLEW_W)
-  ) slew_loop_ram_inst (
-      .clk    (clk),
-      .wr_en  (slew_write_valid && slew_write_loop),
-      .wr_addr(CH_W'(slew_write_channel)),
-      .wr_data(slew_write_data),
-      .rd_en  (read_enable),
-      .rd_addr(read_address),
-      .rd_data(slew_loop_rdata)
+  kg_sched_context #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) context_inst (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .c_valid_q           (c_valid_q),
+      .restart             (restart),
+      .pick_valid          (pick_valid),
+      .pick_channel        (pick_channel),
+      .control_read_valid  (control_read_valid),
+      .control_read_channel(CH_W'(control_read_channel)),
+      .window_read_valid   (window_read_valid),
+      .window_read_channel (CH_W'(window_read_channel)),
+      .control_read_grant  (control_read_grant),
+      .window_read_grant   (window_read_grant),
+      .side_request        (side_request),
+      .cfg_rdata           (cfg_rdata),
+      .state_rdata         (state_rdata),
+      .command_rdata       (command_rdata),
+      .loop_rdata          (loop_rdata),
+      .slew_command_rdata  (slew_command_rdata),
+      .slew_loop_rdata     (slew_loop_rdata),
+      .cfg_write_valid     (cfg_write_valid),
+      .cfg_write_channel   (cfg_write_channel),
+      .cfg_write_data      (cfg_write_data),
+      .state_write_enable  (state_write_enable),
+      .state_write_address (state_write_address),
+      .state_write_data    (state_write_data),
+      .answer_valid        (answer_valid),
+      .answer_index        (stage_index),
+      .answer_update       (stage.stage_update),
+      .loop_valid          (loop_stage.valid),
+      .loop_index          (loop_index),
+      .loop_update         (loop_stage.update),
+      .slew_write_valid    (slew_write_valid),
+      .slew_write_loop     (slew_write_loop),
+      .slew_write_channel  (CH_W'(slew_write_channel)),
+      .slew_write_data     (slew_write_data),
+      .channel_band        (channel_band)
   );
 
   assign answer_ready      = rst_n;
@@ -328,25 +264,11 @@ module kg_sched
   // Pick (stages A and B)
   // ==========================================================================
 
-  logic [   NUM_ENGINES-1:0] reserved_q;
-  logic [   NUM_ENGINES-1:0] engine_free;
+  logic                      any_engine_free;
   logic [ENGINE_INDEX_W-1:0] free_engine;
   logic                      pick_enable;
-  logic                      pick_valid;
-  logic [          CH_W-1:0] pick_channel;
 
-  assign engine_free = dispatch_ready & ~reserved_q & ~dispatch_valid;
-
-  always_comb begin
-    free_engine = '0;
-    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
-      if (engine_free[engine]) begin
-        free_engine = ENGINE_INDEX_W'(engine);
-      end
-    end
-  end
-
-  assign pick_enable = rst_n && (engine_free != '0) && !side_request && !restart;
+  assign pick_enable = rst_n && any_engine_free && !side_request && !restart;
 
   kg_sched_pick #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -390,60 +312,38 @@ module kg_sched
     end
   end
 
-  // First complete block of each band in this timebase
-  logic [BANDS-1:0]                    band_valid_q;
-  logic [BANDS-1:0][BLOCK_INDEX_W-1:0] first_block_q;
-  logic [BANDS-1:0]                    band_first;
-
-  for (genvar band = 0; band < BANDS; band++) begin : gen_band_first
-    assign band_first[band] = ring_status.complete[band] && !band_valid_q[band];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || restart) begin
-        band_valid_q[band] <= 1'b0;
-      end else if (ring_status.complete[band]) begin
-        band_valid_q[band] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (band_first[band]) begin
-        first_block_q[band] <= ring_status.newest[band];
-      end
-    end
-  end
-
-  // Band-indexed views padded to every band code, so that the unused code
-  // reads zero rather than past the end of an array
+  // Ring and TIC views by band code
   logic [BAND_SLOTS-1:0]                    complete_any;
   logic [BAND_SLOTS-1:0]                    band_valid_any;
   logic [BAND_SLOTS-1:0]                    band_first_any;
   logic [BAND_SLOTS-1:0][BLOCK_INDEX_W-1:0] newest_any;
   logic [BAND_SLOTS-1:0][BLOCK_INDEX_W-1:0] first_any;
-  logic [BAND_SLOTS-1:0][      INDEX_W-1:0] tic_sample_any;
-  logic [BAND_SLOTS-1:0]                    tic_valid_any;
 
-  assign complete_any   = BAND_SLOTS'(ring_status.complete);
-  assign band_valid_any = BAND_SLOTS'(band_valid_q);
-  assign band_first_any = BAND_SLOTS'(band_first);
-  assign newest_any     = (BAND_SLOTS * BLOCK_INDEX_W)'(ring_status.newest);
-  assign first_any      = (BAND_SLOTS * BLOCK_INDEX_W)'(first_block_q);
-  assign tic_sample_any = (BAND_SLOTS * INDEX_W)'(tic_sample);
-  assign tic_valid_any  = BAND_SLOTS'(tic_valid);
+  kg_sched_bands bands_inst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .restart       (restart),
+      .ring_status   (ring_status),
+      .complete_any  (complete_any),
+      .band_valid_any(band_valid_any),
+      .band_first_any(band_first_any),
+      .newest_any    (newest_any),
+      .first_any     (first_any)
+  );
 
   // Stages D and E
-  logic                                         e_dispatch;
-  logic                                         e_cancel;
-  logic                                         e_overrun;
-  logic       [     CHANNEL_W-1:0]              e_channel;
-  logic       [ENGINE_INDEX_W-1:0]              e_engine;
-  logic       [         LAG_W-1:0]              e_lag;
-  logic       [          CH_W-1:0]              e_index;
-  logic       [   NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
-  logic       [   NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
-  logic       [   NUM_ENGINES-1:0]              engine_mode_valid;
-  loop_mode_e [   NUM_ENGINES-1:0]              engine_mode;
-  logic       [        BAND_W-1:0]              c_band;
+  logic                                      e_dispatch;
+  logic                                      e_cancel;
+  logic                                      e_overrun;
+  logic       [  CHANNEL_W-1:0]              e_channel;
+  logic       [      LAG_W-1:0]              e_lag;
+  logic       [       CH_W-1:0]              e_index;
+  logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
+  logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
+  logic       [NUM_ENGINES-1:0]              engine_mode_valid;
+  loop_mode_e [NUM_ENGINES-1:0]              engine_mode;
+  logic       [     BAND_W-1:0]              c_band;
+  logic       [  TIC_SLOTS-1:0]              c_tic_pending;
 
   assign e_index = CH_W'(e_channel);
   assign c_band  = band_q[c_index];
@@ -458,6 +358,9 @@ module kg_sched
       .c_pass            (c_valid_q && !c_cancel),
       .c_channel         (c_channel_q),
       .c_engine          (c_engine_q),
+      .pick_valid        (pick_valid),
+      .any_engine_free   (any_engine_free),
+      .free_engine       (free_engine),
       .c_mode            (mode_q[c_index]),
       .c_loop_written    (loop_written_q[c_index]),
       .c_band            (c_band),
@@ -471,13 +374,12 @@ module kg_sched
       .slew_command_rdata(slew_command_rdata),
       .slew_loop_rdata   (slew_loop_rdata),
       .complete_any      (complete_any),
-      .tic_sample_any    (tic_sample_any),
-      .tic_valid_any     (tic_valid_any),
+      .tic_count         (tic.slot_count),
+      .c_tic_pending     (c_tic_pending),
       .e_dispatch        (e_dispatch),
       .e_cancel          (e_cancel),
       .e_overrun         (e_overrun),
       .e_channel         (e_channel),
-      .e_engine          (e_engine),
       .e_lag             (e_lag),
       .dispatch_ready    (dispatch_ready),
       .out_valid         (dispatch_valid),
@@ -495,21 +397,6 @@ module kg_sched
       .engine_mode_valid (engine_mode_valid),
       .engine_mode       (engine_mode)
   );
-
-  // Engines with a pick in flight
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_reserved
-    always_ff @(posedge clk) begin
-      if (!rst_n || restart) begin
-        reserved_q[engine] <= 1'b0;
-      end else if (pick_valid && free_engine == ENGINE_INDEX_W'(engine)) begin
-        reserved_q[engine] <= 1'b1;
-      end else if ((c_cancel && c_engine_q == ENGINE_INDEX_W'(engine)) ||
-                   ((e_dispatch || e_cancel || e_overrun) &&
-                    e_engine == ENGINE_INDEX_W'(engine))) begin
-        reserved_q[engine] <= 1'b0;
-      end
-    end
-  end
 
   // ==========================================================================
   // Write-back commit
@@ -727,265 +614,218 @@ module kg_sched
       .window_active    (window_active),
       .channel_active   (active_q),
       .last_reason      (last_reason_q),
-      .overrun_stops    (overrun_stops_q)
+      .overrun_stops    (overrun_stops_q),
+      .loop_status      (loop_status)
   );
-
-  // ==========================================================================
-  // Lag of a starting channel
-  // ==========================================================================
-
-  // Worked out continuously from the sequencer's start sample, which is
-  // steady for hundreds of cycles before the channel becomes active. A block
-  // completion in the two cycles behind the newest index taken is added.
-  logic [BLOCK_INDEX_W-1:0] start_newest_q;
-  logic [         PART_W:0] start_low_q;
-  logic [      UPPER_W-1:0] start_newest_high_q;
-  logic [      UPPER_W-1:0] start_block_high_q;
-  logic                     start_ring_valid_q;
-  logic [BLOCK_INDEX_W-1:0] start_distance;
-  logic [        LAG_W-1:0] start_lag;
-
-  logic                     start_pulse_q;
-
-  always_ff @(posedge clk) begin
-    start_newest_q <= newest_any[started_band];
-    start_pulse_q  <= complete_any[started_band];
-  end
-
-  always_ff @(posedge clk) begin
-    start_low_q         <= {1'b0, start_newest_q[PART_W-1:0]} - {1'b0, started_block[PART_W-1:0]};
-    start_newest_high_q <= start_newest_q[BLOCK_INDEX_W-1:PART_W];
-    start_block_high_q  <= started_block[BLOCK_INDEX_W-1:PART_W];
-    start_ring_valid_q  <= band_valid_any[started_band];
-  end
-
-  assign start_distance = finish_distance(start_low_q, start_newest_high_q, start_block_high_q);
-  logic [LAG_W-1:0] start_lag_base;
-
-  assign start_lag_base = saturate(start_distance);
-  assign start_lag = !(start_ring_valid_q && band_valid_any[started_band]) ? LAG_MIN :
-      start_lag_base + LAG_W'((start_pulse_q || complete_any[started_band]) &&
-                              start_lag_base != LAG_MAX);
 
   // ==========================================================================
   // Channel flag updates
   // ==========================================================================
 
-  logic [CH_W-1:0] started_index;
-  logic [CH_W-1:0] stopped_index;
-  logic [CH_W-1:0] slewed_index;
-  logic [CH_W-1:0] loop_index;
-  logic [CH_W-1:0] request_index;
-  logic            stop_counts;
+  logic stop_counts;
 
-  assign started_index = CH_W'(started_channel);
-  assign stopped_index = CH_W'(stopped_channel);
-  assign slewed_index  = CH_W'(slewed_channel);
-  assign loop_index    = CH_W'(loop_stage.channel);
-  assign request_index = CH_W'(request_push_channel);
-  assign stop_counts   = stopped && (stopped_reason != REASON_CONFIG);
+  assign stop_counts = stopped && (stopped_reason != REASON_CONFIG);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_q        <= '0;
-      starting_q      <= '0;
-      held_q          <= '0;
-      halting_q       <= '0;
-      outstanding_q   <= '0;
-      slew_command_q  <= '0;
-      slew_loop_q     <= '0;
-      loop_pending_q  <= '0;
-      loop_written_q  <= '0;
-      lag_q           <= '0;
-      band_q          <= '0;
-      mode_q          <= '{default: LOOP_OPEN};
-      halt_kind_q     <= '{default: HALT_COMMAND};
-      overrun_stops_q <= '0;
-      last_reason_q   <= '0;
-    end else begin
+  logic            loop_owed;
+  logic [CH_W-1:0] loop_owed_index;
 
-      // Lag follows block completions
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (band_first_any[band_q[channel]]) begin
-          lag_q[channel] <= '0;
-        end else if (complete_any[band_q[channel]] && $signed(lag_q[channel]) != LAG_MAX) begin
-          lag_q[channel] <= lag_q[channel] + 1'b1;
-        end
-      end
+  kg_sched_flags #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) flags_inst (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .restart             (restart),
+      .complete_any        (complete_any),
+      .band_first_any      (band_first_any),
+      .band_valid_any      (band_valid_any),
+      .newest_any          (newest_any),
+      .pick_valid          (pick_valid),
+      .pick_channel        (pick_channel),
+      .c_cancel            (c_cancel),
+      .c_index             (c_index),
+      .e_dispatch          (e_dispatch),
+      .e_cancel            (e_cancel),
+      .e_overrun           (e_overrun),
+      .e_index             (e_index),
+      .e_lag               (e_lag),
+      .wb_commit           (wb_commit),
+      .wb_index            (wb_index),
+      .wb_overrun          (wb_overrun),
+      .wb_stopped          (wb_stopped),
+      .wb_mode_after       (wb_mode_after),
+      .request_push        (request_push),
+      .request_index       (CH_W'(request_push_channel)),
+      .answer_valid        (answer_valid),
+      .answer_index        (stage_index),
+      .answer_slew         (stage.stage_update.valid && stage.stage_update.slew_valid),
+      .loop_valid          (loop_stage.valid),
+      .loop_index          (loop_index),
+      .loop_slew           (loop_stage.update.valid && loop_stage.update.slew_valid),
+      .loop_owed           (loop_owed),
+      .loop_owed_index     (loop_owed_index),
+      .slewed              (slewed),
+      .slewed_loop         (slewed_loop),
+      .slewed_index        (CH_W'(slewed_channel)),
+      .start_handshake     (start_handshake),
+      .start_queued        (stage.start_queued),
+      .start_queued_channel(stage.start_queued_channel),
+      .start_index         (CH_W'(stage.start_channel)),
+      .start_done          (stage.start_done),
+      .started             (started),
+      .started_index       (CH_W'(started_channel)),
+      .started_band        (started_band),
+      .started_block       (started_block),
+      .started_mode        (started_mode),
+      .stopped             (stopped),
+      .stopped_index       (CH_W'(stopped_channel)),
+      .stopped_reason      (stopped_reason),
+      .stop_counts         (stop_counts),
+      .active_q            (active_q),
+      .halting_q           (halting_q),
+      .halt_kind_q         (halt_kind_q),
+      .outstanding_q       (outstanding_q),
+      .slew_command_q      (slew_command_q),
+      .slew_loop_q         (slew_loop_q),
+      .loop_written_q      (loop_written_q),
+      .band_q              (band_q),
+      .mode_q              (mode_q),
+      .overrun_stops_q     (overrun_stops_q),
+      .last_reason_q       (last_reason_q),
+      .ready               (ready),
+      .behind              (behind),
+      .ahead               (ahead),
+      .window_active       (window_active),
+      .start_blocked       (start_blocked),
+      .stop_eligible       (stop_eligible)
+  );
 
-      // Pick, cancel and dispatch
-      if (pick_valid) begin
-        held_q[pick_channel] <= 1'b1;
-      end
-      if (c_cancel) begin
-        held_q[c_index] <= 1'b0;
-      end
-      if (e_cancel || e_dispatch) begin
-        lag_q[e_index] <= e_lag;
-      end
-      if (e_cancel) begin
-        held_q[e_index] <= 1'b0;
-      end
-      if (e_overrun) begin
-        held_q[e_index]      <= 1'b0;
-        halting_q[e_index]   <= 1'b1;
-        halt_kind_q[e_index] <= HALT_OVERRUN;
-      end
+  // ==========================================================================
+  // TIC latches and channel progress
+  // ==========================================================================
 
-      // Write-back
-      if (wb_commit) begin
-        held_q[wb_index] <= 1'b0;
-        if (wb_overrun) begin
-          halting_q[wb_index]   <= 1'b1;
-          halt_kind_q[wb_index] <= HALT_OVERRUN;
-        end else if (wb_stopped) begin
-          halting_q[wb_index]   <= 1'b1;
-          halt_kind_q[wb_index] <= HALT_COMMAND;
-        end else begin
-          mode_q[wb_index] <= wb_mode_after;
-          if (LOOP_PRESENT && wb_boundary &&
-              (wb_mode_after == LOOP_TRACKING || wb_mode_after == LOOP_TONG)) begin
-            loop_pending_q[wb_index] <= 1'b1;
-          end
-        end
-      end
+  logic [NUM_ENGINES-1:0]                  engine_record_valid;
+  logic [NUM_ENGINES-1:0][RECORD_BITS-1:0] engine_record_data;
 
-      // Stage requests and answers
-      if (request_push) begin
-        outstanding_q[request_index] <= 1'b1;
-      end
-      if (answer_valid) begin
-        outstanding_q[stage_index] <= 1'b0;
-        if (stage.stage_update.valid && stage.stage_update.slew_valid) begin
-          slew_command_q[stage_index] <= 1'b1;
-        end
-      end
-      if (loop_stage.valid) begin
-        loop_written_q[loop_index] <= 1'b1;
-        loop_pending_q[loop_index] <= 1'b0;
-        if (loop_stage.update.valid && loop_stage.update.slew_valid) begin
-          slew_loop_q[loop_index] <= 1'b1;
-        end
-      end
-      if (slewed) begin
-        if (slewed_loop) begin
-          slew_loop_q[slewed_index] <= 1'b0;
-        end else begin
-          slew_command_q[slewed_index] <= 1'b0;
-        end
-      end
-
-      // Start
-      if (start_handshake) begin
-        starting_q[CH_W'(stage.start_channel)] <= 1'b1;
-      end
-      if (stage.start_done) begin
-        starting_q <= '0;
-      end
-      if (started) begin
-        active_q[started_index]       <= 1'b1;
-        band_q[started_index]         <= started_band;
-        mode_q[started_index]         <= started_mode;
-        lag_q[started_index]          <= start_lag;
-        outstanding_q[started_index]  <= 1'b1;
-        halting_q[started_index]      <= 1'b0;
-        slew_command_q[started_index] <= 1'b0;
-        slew_loop_q[started_index]    <= 1'b0;
-        loop_pending_q[started_index] <= 1'b0;
-        loop_written_q[started_index] <= 1'b0;
-      end
-
-      // Stop
-      if (stopped) begin
-        last_reason_q[stopped_index] <= stopped_reason[2:0];
-      end
-      if (stop_counts) begin
-        active_q[stopped_index]  <= 1'b0;
-        halting_q[stopped_index] <= 1'b0;
-      end
-      if (stop_counts && stopped_reason == REASON_OVERRUN &&
-          overrun_stops_q[stopped_index] != '1) begin
-        overrun_stops_q[stopped_index] <= overrun_stops_q[stopped_index] + 1'b1;
-      end
-
-      // Timebase restart stops every active channel
-      if (restart) begin
-        held_q <= '0;
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          if (active_q[channel] && !halting_q[channel]) begin
-            halting_q[channel]   <= 1'b1;
-            halt_kind_q[channel] <= HALT_TIMEBASE;
-          end
-        end
-      end
-    end
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_records
+    assign engine_record_valid[engine] = engine_dumps[engine].valid;
+    assign engine_record_data[engine]  = engine_dumps[engine].data;
   end
+
+  kg_sched_tic #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
+  ) tic_inst (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tic               (tic),
+      .engine_valid      (engine_record_valid),
+      .engine_data       (engine_record_data),
+      .engine_latch      (engine_latch),
+      .engine_latch_ready(latch_ready),
+      .latches           (tic_latches),
+      .active            (window_active),
+      .ahead             (ahead),
+      .band              (band_q),
+      .wb_commit         (wb_commit),
+      .wb_channel        (wb_channel),
+      .wb_latched        ((writeback_ready & writeback_latched) != '0),
+      .wb_overrun        (wb_overrun),
+      .wb_next           (wb_state.next_sample),
+      .stopped           (stopped),
+      .stop_record       (source_data[SOURCE_STOP]),
+      .c_index           (c_index),
+      .c_pending         (c_tic_pending)
+  );
 
   // ==========================================================================
   // Records toward the dump ring
   // ==========================================================================
 
+  // A dump carries the mode in force at its epoch, which is the channel's
+  // mode when the dump enters the queue, because the write-back of its block
+  // follows it.
+  localparam int SIDE_W = $bits(dump_side_t);
+
+  dump_side_t [        SOURCES-1:0]                      source_side;
+  logic       [        SOURCES-1:0][RECORD_W+SIDE_W-1:0] queue_in;
+  logic       [RECORD_W+SIDE_W-1:0]                      queue_out;
+
+  always_comb begin
+    loop_owed       = 1'b0;
+    loop_owed_index = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      source_side[source].mode = LOOP_OPEN;
+      source_side[source].ring = 1'b1;
+      if (source < NUM_ENGINES) begin
+        source_side[source].mode = mode_q[CH_W'(source_data[source][12:6])];
+        if (source_valid[source] && source_ready[source] &&
+            source_data[source][3:0] == 4'(REC_DUMP) &&
+            (source_side[source].mode == LOOP_TRACKING || source_side[source].mode == LOOP_TONG)) begin
+          loop_owed       = 1'b1;
+          loop_owed_index = CH_W'(source_data[source][12:6]);
+        end
+      end
+      queue_in[source] = {source_side[source], source_data[source]};
+    end
+  end
+
   kg_sched_dump_queue #(
       .SOURCES(SOURCES),
-      .DEPTH  (2)
+      .DEPTH  (2),
+      .WIDTH  (RECORD_W + SIDE_W)
   ) dump_queue_inst (
       .clk         (clk),
       .rst_n       (rst_n),
       .source_valid(source_valid),
       .source_ready(source_ready),
-      .source_data (source_data),
+      .source_data (queue_in),
       .ring_valid  (ring_valid),
       .ring_ready  (ring_ready),
-      .ring_data   (ring_data)
+      .ring_data   (queue_out)
   );
+
+  assign ring_data           = queue_out[RECORD_W-1:0];
+  assign ring_side           = queue_out[RECORD_W+SIDE_W-1:RECORD_W];
+
+  // ==========================================================================
+  // Loop engine configuration
+  // ==========================================================================
+
+  // The loop engine keeps its own copy of the words it needs, written with
+  // the context.
+  assign loop_cfg_valid      = cfg_write_valid;
+  assign loop_cfg_channel    = cfg_write_channel;
+  assign loop_status_channel = window_read_channel;
+
+  always_comb begin
+    loop_cfg.data_enable        = cfg_write_data[WORD_CTRL][4];
+    loop_cfg.bandwidth          = cfg_write_data[WORD_CTRL][19:16];
+    loop_cfg.very_early         = cfg_write_data[WORD_TAPS_EARLY][15:0];
+    loop_cfg.very_late          = cfg_write_data[WORD_TAPS_LATE][31:16];
+    loop_cfg.start_code_rate    = cfg_write_data[WORD_START_CODE_RATE];
+    loop_cfg.start_carrier_rate = cfg_write_data[WORD_START_CARRIER_RATE];
+    loop_cfg.aiding             = cfg_write_data[WORD_AIDING];
+    loop_cfg.tong               = cfg_write_data[WORD_TONG];
+    loop_cfg.tong_threshold     = cfg_write_data[WORD_TONG_THRESHOLD];
+    loop_cfg.bump_limit         = cfg_write_data[WORD_BUMP][7:0];
+  end
 
   // ==========================================================================
   // Status
   // ==========================================================================
 
-  logic [ENGINES_MAX-1:0][OCCUPANCY_W-1:0] busy_count;
-  logic [ENGINES_MAX-1:0][OCCUPANCY_W-1:0] total_count;
-  logic [           31:0]                  overrun_count_q;
-  logic [            7:0]                  active_count_q;
-  logic                                    overrun_event_q;
-
-  kg_sched_occupancy #(
+  kg_sched_status #(
       .NUM_ENGINES(NUM_ENGINES)
-  ) occupancy_inst (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (engine_clear),
-      .engine_busy(engine_busy),
-      .busy_count (busy_count),
-      .total_count(total_count)
+  ) status_inst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .engine_clear  (engine_clear),
+      .engine_busy   (engine_busy),
+      .started       (started),
+      .stop_counts   (stop_counts),
+      .stopped_reason(stopped_reason),
+      .status        (status),
+      .overrun_event (overrun_event)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      overrun_count_q <= '0;
-      active_count_q  <= '0;
-      overrun_event_q <= 1'b0;
-    end else begin
-      overrun_event_q <= stop_counts && stopped_reason == REASON_OVERRUN;
-      if (stop_counts && stopped_reason == REASON_OVERRUN) begin
-        overrun_count_q <= overrun_count_q + 1'b1;
-      end
-      if (started && !stop_counts) begin
-        active_count_q <= active_count_q + 1'b1;
-      end else if (stop_counts && !started) begin
-        active_count_q <= active_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    status                 = '0;
-    status.busy            = busy_count;
-    status.total           = total_count;
-    status.overrun_count   = overrun_count_q;
-    status.active_channels = active_count_q;
-  end
-
-  assign overrun_event = overrun_event_q;
 
 endmodule

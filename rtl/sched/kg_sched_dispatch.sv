@@ -24,6 +24,11 @@ module kg_sched_dispatch
     input logic       [                                BLOCK_INDEX_W-1:0] c_first,
     input logic                                                           c_ring_valid,
 
+    // Engine for the next pick
+    input  logic                                                     pick_valid,
+    output logic                                                     any_engine_free,
+    output logic [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] free_engine,
+
     // Context words of stage D
     input cfg_words_t     cfg_rdata,
     input chan_state_t    state_rdata,
@@ -33,16 +38,16 @@ module kg_sched_dispatch
     input slew_position_t slew_loop_rdata,
 
     input logic [(1 << BAND_W)-1:0]              complete_any,
-    input logic [(1 << BAND_W)-1:0][INDEX_W-1:0] tic_sample_any,
-    input logic [(1 << BAND_W)-1:0]              tic_valid_any,
+    // TICs, and the pending bits of the stage C channel
+    input logic [    TIC_SLOTS-1:0][COUNT_W-1:0] tic_count,
+    input logic [    TIC_SLOTS-1:0]              c_tic_pending,
 
     // Decision of stage E
-    output logic                                                     e_dispatch,
-    output logic                                                     e_cancel,
-    output logic                                                     e_overrun,
-    output logic [                                    CHANNEL_W-1:0] e_channel,
-    output logic [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] e_engine,
-    output logic [                                        LAG_W-1:0] e_lag,
+    output logic                 e_dispatch,
+    output logic                 e_cancel,
+    output logic                 e_overrun,
+    output logic [CHANNEL_W-1:0] e_channel,
+    output logic [    LAG_W-1:0] e_lag,
 
     // Dispatch registers
     input  logic         [NUM_ENGINES-1:0]                    dispatch_ready,
@@ -68,6 +73,43 @@ module kg_sched_dispatch
   localparam int ENGINE_JOBS = 2;
 
   // ==========================================================================
+  // Free engines
+  // ==========================================================================
+
+  logic [   NUM_ENGINES-1:0] reserved_q;
+  logic [ENGINE_INDEX_W-1:0] e_engine;
+  logic [   NUM_ENGINES-1:0] engine_free;
+  logic                      c_cancel;
+
+  assign c_cancel        = c_valid && !c_pass;
+  assign engine_free     = dispatch_ready & ~reserved_q & ~out_valid;
+  assign any_engine_free = engine_free != '0;
+
+  always_comb begin
+    free_engine = '0;
+    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
+      if (engine_free[engine]) begin
+        free_engine = ENGINE_INDEX_W'(engine);
+      end
+    end
+  end
+
+  // Engines with a pick in flight
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_reserved
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        reserved_q[engine] <= 1'b0;
+      end else if (pick_valid && free_engine == ENGINE_INDEX_W'(engine)) begin
+        reserved_q[engine] <= 1'b1;
+      end else if ((c_cancel && c_engine == ENGINE_INDEX_W'(engine)) ||
+                   ((e_dispatch || e_cancel || e_overrun) &&
+                    e_engine == ENGINE_INDEX_W'(engine))) begin
+        reserved_q[engine] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Stage D
   // ==========================================================================
 
@@ -84,6 +126,7 @@ module kg_sched_dispatch
   logic       [ BLOCK_INDEX_W-1:0] d_first_q;
   logic                            d_ring_valid_q;
   chan_cfg_t                       d_cfg;
+  logic       [     TIC_SLOTS-1:0] d_tic_pending_q;
   logic       [ BLOCK_INDEX_W-1:0] d_block;
   logic                            d_pulse;
 
@@ -105,6 +148,20 @@ module kg_sched_dispatch
       d_newest_q       <= c_newest;
       d_first_q        <= c_first;
       d_ring_valid_q   <= c_ring_valid;
+      d_tic_pending_q  <= c_tic_pending;
+    end
+  end
+
+  // The TIC given with a block is the pending one whose sample lies in it.
+  // No block holds the samples of two TICs.
+  logic [TIC_SLOTS-1:0][INDEX_W-1:0] d_tic_sample;
+  logic [TIC_SLOTS-1:0]              d_tic_hit;
+
+  always_comb begin
+    for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+      d_tic_sample[slot] = tic_count[slot] >> decim_shift(band_e'(d_band_q));
+      d_tic_hit[slot] = d_tic_pending_q[slot] &&
+          (d_tic_sample[slot][INDEX_W-1:BLOCK_SHIFT] == d_block);
     end
   end
 
@@ -171,8 +228,8 @@ module kg_sched_dispatch
       e_first_low_q    <= {1'b0, d_block[PART_W-1:0]} - {1'b0, d_first_q[PART_W-1:0]};
       e_first_high_q   <= d_first_q[BLOCK_INDEX_W-1:PART_W];
       e_block_q        <= d_block;
-      e_tic_sample_q   <= tic_sample_any[d_band_q];
-      e_tic_valid_q    <= tic_valid_any[d_band_q];
+      e_tic_sample_q   <= d_tic_hit[1] ? d_tic_sample[1] : d_tic_sample[0];
+      e_tic_valid_q    <= d_tic_hit != '0;
     end
   end
 

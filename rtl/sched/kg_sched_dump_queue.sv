@@ -7,18 +7,19 @@ module kg_sched_dump_queue
   import kg_sched_pkg::*;
 #(
     parameter int SOURCES = 4,
-    parameter int DEPTH   = 2
+    parameter int DEPTH   = 2,
+    parameter int WIDTH   = RECORD_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input  logic [SOURCES-1:0]               source_valid,
     output logic [SOURCES-1:0]               source_ready,
-    input  logic [SOURCES-1:0][RECORD_W-1:0] source_data,
+    input  logic [SOURCES-1:0][WIDTH-1:0] source_data,
 
     output logic                ring_valid,
     input  logic                ring_ready,
-    output logic [RECORD_W-1:0] ring_data
+    output logic [WIDTH-1:0] ring_data
 );
 
   // ==========================================================================
@@ -30,7 +31,7 @@ module kg_sched_dump_queue
   logic [ SOURCES-1:0] grant;
   logic [ SOURCES-1:0] last_grant_q;
   logic                queue_ready;
-  logic [RECORD_W-1:0] granted_data;
+  logic [   WIDTH-1:0] granted_data;
 
   always_comb begin
     logic [2*SOURCES-1:0] doubled;
@@ -85,7 +86,7 @@ module kg_sched_dump_queue
   /* verilator lint_on UNUSEDSIGNAL */
 
   kg_fifo #(
-      .WIDTH(RECORD_W),
+      .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) queue_inst (
       .clk     (clk),

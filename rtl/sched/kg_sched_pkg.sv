@@ -145,14 +145,14 @@ package kg_sched_pkg;
   function automatic logic [RECORD_W-1:0] stop_record(
       input logic [BAND_W-1:0] band, input logic [CHANNEL_W-1:0] channel, input logic [7:0] reason,
       input logic [EPOCH_W-1:0] epoch, input logic [INDEX_W-1:0] next_sample);
-    logic [RECORD_W-1:0] record;
-    record         = '0;
-    record[3:0]    = REC_CHANNEL_STOP;
-    record[5:4]    = band;
-    record[12:6]   = channel;
-    record[23:16]  = reason;
-    record[95:64]  = epoch;
-    record[159:96] = next_sample;
+    channel_stop_record_t record;
+    record                = '0;
+    record.header.kind    = REC_CHANNEL_STOP;
+    record.header.band    = band;
+    record.header.channel = channel;
+    record.reason         = reason;
+    record.epoch          = epoch;
+    record.next_sample    = next_sample;
     return record;
   endfunction
 

@@ -36,7 +36,10 @@ module kg_sched_window
     input logic [NUM_CHANNELS-1:0]      window_active,
     input logic [NUM_CHANNELS-1:0]      channel_active,
     input logic [NUM_CHANNELS-1:0][2:0] last_reason,
-    input logic [NUM_CHANNELS-1:0][7:0] overrun_stops
+    input logic [NUM_CHANNELS-1:0][7:0] overrun_stops,
+
+    // Loop fields of CH_STATE for the channel in read_channel
+    input loop_status_t loop_status
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
@@ -113,6 +116,7 @@ module kg_sched_window
         rdata_q[0]    <= channel_active[index];
         rdata_q[3:1]  <= last_reason[index];
         rdata_q[15:8] <= overrun_stops[index];
+        rdata_q[29:16] <= loop_status;
       end
     end
 

@@ -8,4 +8,10 @@ rtl/sched/kg_sched_dispatch.sv
 rtl/sched/kg_sched_writeback.sv
 rtl/sched/kg_sched_dump_queue.sv
 rtl/sched/kg_sched_occupancy.sv
+rtl/sched/kg_sched_context_ram.sv
+rtl/sched/kg_sched_context.sv
+rtl/sched/kg_sched_flags.sv
+rtl/sched/kg_sched_bands.sv
+rtl/sched/kg_sched_status.sv
+rtl/sched/kg_sched_tic.sv
 rtl/sched/kg_sched.sv

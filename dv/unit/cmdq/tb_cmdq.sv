@@ -187,6 +187,7 @@ module tb_cmdq #(
   expected_stage_t         expected_stages            [           $];
   bit                      expected_refused           [           $];
   expected_start_t         expected_starts            [           $];
+  int                      expected_queued            [           $];
   longint                  records_expected_total = 0;
   longint                  records_seen_total = 0;
   longint                  accepted_total = 0;
@@ -289,6 +290,7 @@ module tb_cmdq #(
       ref_used++;
       accepted_total++;
       expected_starts.push_back('{channel, {c.payload_high, c.payload_low}, c.epoch});
+      expected_queued.push_back(channel);
       return;
     end
     if (!ref_busy[channel] || c.epoch < ref_last[channel]) begin
@@ -434,6 +436,7 @@ module tb_cmdq #(
     expected_stages.delete();
     expected_refused.delete();
     expected_starts.delete();
+    expected_queued.delete();
     records_expected_total = 0;
     records_seen_total = 0;
     accepted_total = 0;
@@ -486,8 +489,25 @@ module tb_cmdq #(
         ref_result(done_channel, stage.start_ok);
       end
 
+      // The window learns of an accepted START before its push is answered
+      if (stage.start_queued) begin
+        if (expected_queued.size() == 0) begin
+          fail("start_queued without an accepted START");
+        end else begin
+          automatic int queued_channel = expected_queued.pop_front();
+          if (int'(stage.start_queued_channel) != queued_channel) begin
+            fail($sformatf(
+                 "start_queued for channel %0d, expected %0d",
+                 stage.start_queued_channel,
+                 queued_channel
+                 ));
+          end
+        end
+      end
+
       // Push response
       if (command.rsp_valid) begin
+        if (expected_queued.size() != 0) fail("START answered before start_queued");
         if (!push_open) begin
           fail("response without a push");
         end else if (expected_refused.size() == 0) begin

@@ -13,6 +13,7 @@
 #define RECORD_WORDS 16
 #define CODE_MAX     16383
 #define BACK_CHIPS   16
+#define BLOCK_SAMPLES 1024
 
 enum { CMD_CODE_RATE = 1, CMD_CARRIER_RATE = 2, CMD_SLEW = 3, CMD_TAPS = 4, CMD_STOP = 5 };
 enum { FLAG_FIRST = 0, FLAG_SLEW = 1, FLAG_RATE = 2, FLAG_FINAL = 6 };
@@ -59,6 +60,7 @@ typedef struct {
   uint32_t record[RECORDS][RECORD_WORDS];
   int records;
   int boundary_seen, update_used, tic_latched;
+  int boundary_pending; /* the epoch ended on the last sample of a block */
 } channel_t;
 
 static channel_t channels[CHANNELS];
@@ -189,6 +191,7 @@ void cref_start(int ch, long long n0, int e0, int period, int chip, int secondar
   c->period_end = c->periods;
   if (c->periods * c->length - (period * c->length + chip) < min_epoch(c)) c->period_end = 2 * c->periods;
   c->flags = 1 << FLAG_FIRST;
+  c->boundary_pending = 0;
   c->commands = 0;
   c->records = 0;
   c->tic_valid = 0;
@@ -359,13 +362,32 @@ static void write_tic(channel_t *c, int ch) {
   r[1] = (uint32_t)count;
   r[2] = (uint32_t)(count >> 32);
   r[3] = c->epoch;
-  r[4] = ((uint32_t)c->period & 0xFFU) | ((uint32_t)c->chip << 8) | ((uint32_t)c->secondary[0] << 24);
+  r[4] = ((uint32_t)c->period & 0x1FFU) | ((uint32_t)c->chip << 10) | ((uint32_t)c->secondary[0] << 24);
   r[5] = c->fraction;
   r[6] = (uint32_t)c->carrier;
   r[7] = (uint32_t)(c->carrier >> 32);
   r[8] = c->code_rate;
   r[9] = (uint32_t)c->carrier_rate;
   c->tic_latched = 1;
+}
+
+/* Dump of the epoch that ended at sample `last`, then its successor's commands */
+static void epoch_boundary(channel_t *c, int ch, int64_t last) {
+  merged_t m = merge(c, c->epoch + 1);
+  write_dump(c, ch, last, m.stop);
+  c->boundary_seen = 1;
+  c->epoch++;
+  c->period = 0;
+  c->period_end = c->periods;
+  c->count = 0;
+  memset(c->acc, 0, sizeof(c->acc));
+  c->flags = 0;
+  if (m.stop) {
+    c->stopped = 1;
+    c->update_used = 1;
+  } else {
+    apply(c, &m);
+  }
 }
 
 /* Process samples up to (not including) end; returns the records waiting */
@@ -378,6 +400,14 @@ int cref_run(int ch, long long end) {
     int64_t n = c->next;
     int sample, si, sq, k, cosine, sine, wiped_i, wiped_q;
     uint64_t sum;
+
+    /* An epoch that ended with a block is dumped, and its successor's
+       commands applied, at the first sample of the next block. */
+    if (c->boundary_pending) {
+      c->boundary_pending = 0;
+      epoch_boundary(c, ch, n - 1);
+      if (c->stopped) break;
+    }
 
     if (n == c->start) {
       merged_t m = merge(c, c->epoch);
@@ -416,21 +446,10 @@ int cref_run(int ch, long long end) {
     if (sum >> 32) {
       advance_chip(c);
       if (c->period == c->period_end) {
-        merged_t m = merge(c, c->epoch + 1);
-        write_dump(c, ch, n, m.stop);
-        c->boundary_seen = 1;
-        c->epoch++;
-        c->period = 0;
-        c->period_end = c->periods;
-        c->count = 0;
-        memset(c->acc, 0, sizeof(c->acc));
-        c->flags = 0;
-        if (m.stop) {
-          c->stopped = 1;
-          c->update_used = 1;
-        } else {
-          apply(c, &m);
-        }
+        if (c->next % BLOCK_SAMPLES == 0)
+          c->boundary_pending = 1;
+        else
+          epoch_boundary(c, ch, n);
       }
     }
   }

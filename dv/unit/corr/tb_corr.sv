@@ -235,11 +235,14 @@ module tb_corr;
 
   always @(posedge clk) begin
     codemem_ready_q <= ($urandom_range(0, 99) >= stall_percent);
-    codemem_pipe_valid <= {codemem_pipe_valid[CODEMEM_LATENCY_MAX-2:0], codemem.req_valid && codemem.req_ready};
+    codemem_pipe_valid <= {
+      codemem_pipe_valid[CODEMEM_LATENCY_MAX-2:0], codemem.req_valid && codemem.req_ready
+    };
     codemem_pipe_addr <= {codemem_pipe_addr[CODEMEM_LATENCY_MAX-2:0], codemem.req_addr};
     codemem.rsp_valid <= codemem_pipe_valid[codemem_latency-1];
     for (int part = 0; part < 4; part++) begin
-      codemem.rsp_rdata[32*part+:32] <= cref_codemem(int'(codemem_pipe_addr[codemem_latency-1]), part);
+      codemem.rsp_rdata[32*part+:32] <=
+          cref_codemem(int'(codemem_pipe_addr[codemem_latency-1]), part);
     end
   end
 
@@ -290,16 +293,20 @@ module tb_corr;
 
   function automatic void configure(input int ch, input int band, input bit long_code,
                                     input bit memory_pilot, input bit memory_data,
-                                    input longint base_block);
+                                    input longint base_block, input bit block_end);
     int length, periods, min_epoch, modulation, data_enable, pilot_ls, data_ls;
     longint n0;
     int e0, period, chip, secondary;
-    int unsigned code_rate, max_rate;
+    int unsigned code_rate, max_rate, fraction;
     int taps[4];
 
     min_epoch = (band == BAND_G1) ? 256 : 512;
     max_rate  = (band == BAND_G1) ? 32'h4000_0000 : 32'h8000_0000;
-    if (long_code) begin
+    if (block_end) begin
+      // 512 chips at 0.5 chip a sample: every epoch ends on a block end
+      length  = 512;
+      periods = 1;
+    end else if (long_code) begin
       length  = random_range(1023, 4092);
       periods = 1;
     end else begin
@@ -374,15 +381,25 @@ module tb_corr;
     chip = random_range(0, length - 1);
     secondary = random_range(0, ((pilot_ls < data_ls) ? pilot_ls : data_ls) - 1);
     code_rate = $urandom_range(max_rate / 2, max_rate);
+    fraction = $urandom();
+    if (block_end) begin
+      n0        = (base_block + random_range(0, 1)) * BLOCK_SAMPLES;
+      period    = 0;
+      chip      = 0;
+      code_rate = max_rate;
+      fraction  = $urandom_range(0, 32'h7FFF_FFFF);
+    end
     for (int tap = 0; tap < 4; tap++) taps[tap] = random_range(-2048, 2048);
     start_lanes[n0%8]++;
-    cref_start(ch, n0, e0, period, chip, secondary, $urandom(), $urandom(), int'($urandom()),
+    cref_start(ch, n0, e0, period, chip, secondary, fraction, $urandom(), int'($urandom()),
                code_rate, int'($urandom()) >>> 4, taps[0], taps[1], taps[2], taps[3]);
 
     // Commands on the epochs ahead, the start epoch included
     for (int epoch = e0; epoch < e0 + 24; epoch++) begin
       if ($urandom_range(0, 4) == 0) begin
-        cref_command(ch, epoch, CMD_CODE_RATE, longint'($urandom_range(max_rate / 2, max_rate)));
+        cref_command(ch, epoch, CMD_CODE_RATE,
+                     block_end ? longint'(max_rate) : longint'($urandom_range(max_rate / 2, max_rate
+                     )));
       end
       if ($urandom_range(0, 4) == 0) begin
         cref_command(ch, epoch, CMD_CARRIER_RATE, longint'(int'($urandom()) >>> 3));
@@ -394,7 +411,7 @@ module tb_corr;
         value |= longint'(16'(random_range(-2048, 2048))) << (16 * tap);
         cref_command(ch, epoch, CMD_TAPS, value);
       end
-      if ($urandom_range(0, 3) == 0) begin
+      if (!block_end && $urandom_range(0, 3) == 0) begin
         int span, value;
         span = 2 * periods * length * 256;
         case ($urandom_range(
@@ -512,7 +529,8 @@ module tb_corr;
           if (finished[ch] && !held[ch] && (restarts_left[ch] > 0) && (ch != overrun_channel)) begin
             restarts_left[ch]--;
             configure(ch, int'(cfg[ch].band), 1'b0, cfg[ch].pilot.memory, cfg[ch].data.memory,
-                      (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band]);
+                      (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band],
+                      mode == "block_end");
           end
           if (!finished[ch] && !held[ch]) begin
             int unsigned state_words [ STATE_WORDS];
@@ -818,35 +836,38 @@ module tb_corr;
     case (mode)
       "throughput": begin
         stall_percent = 0;
-        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b1, 1'b0, 1'b0, 1);
+        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b1, 1'b0, 1'b0, 1, 1'b0);
       end
       "memory": begin
         for (int ch = 0; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1);
+        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1, 1'b0);
       end
       "overrun": begin
-        configure(0, BAND_L5, 1'b0, 1'b0, 1'b0, 1);
+        configure(0, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b0);
         for (int ch = 1; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 1), 1'b0, 1'b0, 1'b0, 1);
+        configure(ch, random_range(0, 1), 1'b0, 1'b0, 1'b0, 1, 1'b0);
         tic_pending[0]  = 1'b0;
         overrun_channel = 0;
         overrun_block   = next_block[0] + 3;
       end
+      "block_end": begin
+        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b1);
+      end
       "restart": begin
         for (int ch = 0; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1);
+        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1, 1'b0);
         restart_cycle = 1500;
         reset_cycle   = 4000;
       end
       "memory_reset": begin
         for (int ch = 0; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1);
+        configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1, 1'b0);
         restart_cycle = 1500;
         reset_cycle   = 3000 + random_range(0, 2000);
       end
       default: begin
         for (int ch = 0; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1);
+        configure(ch, random_range(0, 2), 1'b0, ch == 3, 1'b0, 1, 1'b0);
       end
     endcase
 

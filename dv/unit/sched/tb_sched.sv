@@ -4,8 +4,7 @@
 
 module tb_sched #(
     parameter int NUM_CHANNELS = 32,
-    parameter int NUM_ENGINES  = 4,
-    parameter bit LOOP_PRESENT = 1'b0
+    parameter int NUM_ENGINES  = 4
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -84,21 +83,24 @@ module tb_sched #(
   kg_if_writeback writeback[NUM_ENGINES] ();
   kg_if_record #(.BEATS(RECORD_BEATS)) engine_dumps[NUM_ENGINES] ();
   kg_if_record #(.BEATS(RECORD_BEATS)) queue_records ();
-  kg_if_record #(.BEATS(RECORD_BEATS)) dump_ring ();
+  kg_if_dump dump_ring ();
 
   logic          [ NUM_ENGINES-1:0]              engine_busy;
   sched_status_t                                 status;
   logic                                          engine_clear;
   logic                                          overrun_event;
-  logic          [       BANDS-1:0][INDEX_W-1:0] tic_sample;
-  logic          [       BANDS-1:0]              tic_valid;
+  kg_if_tic #(.NUM_CHANNELS(NUM_CHANNELS)) tic ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) tic_latches ();
 
   logic          [NUM_CHANNELS-1:0][ BAND_W-1:0] channel_band;
+  logic                                          loop_cfg_valid;
+  logic          [   CHANNEL_W-1:0]              loop_cfg_channel;
+  loop_cfg_t                                     loop_cfg;
+  logic          [   CHANNEL_W-1:0]              loop_status_channel;
 
   kg_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .NUM_ENGINES (NUM_ENGINES),
-      .LOOP_PRESENT(LOOP_PRESENT)
+      .NUM_ENGINES (NUM_ENGINES)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -113,12 +115,17 @@ module tb_sched #(
       .engine_dumps  (engine_dumps),
       .queue_records (queue_records),
       .dump_ring     (dump_ring),
+      .loop_cfg_valid(loop_cfg_valid),
+      .loop_cfg_channel(loop_cfg_channel),
+      .loop_cfg      (loop_cfg),
+      .loop_status_channel(loop_status_channel),
+      .loop_status   ('0),
       .channel_band  (channel_band),
       .status        (status),
       .engine_clear  (engine_clear),
       .overrun_event (overrun_event),
-      .tic_sample    (tic_sample),
-      .tic_valid     (tic_valid)
+      .tic           (tic),
+      .tic_latches   (tic_latches)
   );
 
   // ==========================================================================
@@ -488,8 +495,11 @@ module tb_sched #(
   logic restart_pulse = 1'b0;
   assign timebase.restart = restart_pulse;
 
-  assign tic_sample = '0;
-  assign tic_valid = '0;
+  // No TIC is pending in this testbench
+  assign tic.slot_valid  = '0;
+  assign tic.slot_count  = '0;
+  assign tic.pending     = '0;
+  assign tic_latches.ready = 1'b1;
 
   // ==========================================================================
   // Window driver
@@ -629,19 +639,21 @@ module tb_sched #(
   job_t stage_jobs[$];
 
   initial begin
-    stage.req_ready     = 1'b0;
-    stage.stage_valid   = 1'b0;
-    stage.stage_channel = '0;
-    stage.stage_update  = '0;
-    stage.start_valid   = 1'b0;
-    stage.start_channel = '0;
-    stage.start_sample  = '0;
-    stage.start_epoch   = '0;
-    queue_records.valid = 1'b0;
-    queue_records.data  = '0;
-    loop_stage.valid    = 1'b0;
-    loop_stage.channel  = '0;
-    loop_stage.update   = '0;
+    stage.req_ready            = 1'b0;
+    stage.stage_valid          = 1'b0;
+    stage.stage_channel        = '0;
+    stage.stage_update         = '0;
+    stage.start_valid          = 1'b0;
+    stage.start_channel        = '0;
+    stage.start_sample         = '0;
+    stage.start_epoch          = '0;
+    stage.start_queued         = 1'b0;
+    stage.start_queued_channel = '0;
+    queue_records.valid        = 1'b0;
+    queue_records.data         = '0;
+    loop_stage.valid           = 1'b0;
+    loop_stage.channel         = '0;
+    loop_stage.update          = '0;
   end
 
   // Request intake
@@ -1248,13 +1260,6 @@ module tb_sched #(
           engine_dumps[engine].valid <= 1'b0;
         end
 
-        // Loop stage write of the loop engine stand-in
-        if (!dropped && !overrun && !stopped && boundary && loop_percent != 0 &&
-            !LOOP_PRESENT && $urandom_range(
-                0, 99
-            ) < loop_percent) begin
-          write_loop(channel, make_loop(next.epoch + 1));
-        end
 
         if (!dropped && restarts == restart_mark && rst_n) begin
           writeback[engine].valid       <= 1'b1;
@@ -1302,14 +1307,29 @@ module tb_sched #(
           // An empty stage whose epoch has begun is asked for the next one
           expected_requests[channel].push_back('{STAGE_NEXT, update.epoch + 1});
         end
-        if (LOOP_PRESENT && !overrun && !stopped && boundary &&
-            (mode[channel] == LOOP_TRACKING || mode[channel] == LOOP_TONG)) begin
+      end
+    end
+  end
+
+  // Loop engine stand-in: every dump of a tracking or Tong channel is answered
+  // by one loop stage write, with loop fields in loop_percent of them. The mode
+  // is the one in force at the dump's epoch, because the write-back of its
+  // block comes later.
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_loop_answer
+    always @(posedge clk) begin
+      if (rst_n && engine_dumps[engine].valid && engine_dumps[engine].ready &&
+          engine_dumps[engine].data[3:0] == REC_DUMP) begin
+        int channel;
+        channel = int'(engine_dumps[engine].data[12:6]);
+        if (mode[channel] == LOOP_TRACKING || mode[channel] == LOOP_TONG) begin
           fork
             automatic int loop_channel = channel;
-            automatic logic [31:0] loop_epoch = next.epoch + 1;
+            automatic int loop_generation = resets;
+            automatic chan_update_t loop_update = ($urandom_range(0, 99) < loop_percent) ?
+                make_loop(engine_dumps[engine].data[63:32] + 2) : '0;
             begin
               repeat ($urandom_range(1, 20)) @(posedge clk);
-              write_loop(loop_channel, make_loop(loop_epoch));
+              if (loop_generation == resets && rst_n) write_loop(loop_channel, loop_update);
             end
           join_none
         end
@@ -1603,6 +1623,21 @@ module tb_sched #(
     repeat (50) @(posedge clk);
     window_read(5, 32, data);
     if (data[3:1] !== 3'd5) fail($sformatf("CH_STATE after a CONFIG stop: %h", data));
+
+    // The channel counts as active from the accepted START push, before its
+    // presentation, and is idle again once the START fails its checks
+    words = any_config(LOOP_OPEN);
+    words[W_CODE] = 32'h0001_0000;
+    write_config(10, words);
+    @(posedge clk);
+    stage.start_queued         <= 1'b1;
+    stage.start_queued_channel <= 7'd10;
+    @(posedge clk);
+    stage.start_queued <= 1'b0;
+    window_write(10, 3, 32'h5, 1'b1);
+    start_channel(10, 64'h0, 32'd7);
+    repeat (50) @(posedge clk);
+    window_write(10, 3, 32'h5, 1'b0);
 
     // Writes to an active channel are refused
     set_band(0, 54'h100);

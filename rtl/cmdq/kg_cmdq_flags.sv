@@ -1,0 +1,59 @@
+// ============================================================================
+// kg_cmdq_flags.sv : channel flags of the command queue
+// ============================================================================
+
+module kg_cmdq_flags
+  import kg_cmdq_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                    write,
+    input flag_update_t                            update,
+    input logic         [$clog2(NUM_CHANNELS)-1:0] channel,
+
+    output logic                    write_q,
+    output logic [NUM_CHANNELS-1:0] busy_q,          // START queued or channel active
+    output logic [NUM_CHANNELS-1:0] active_q,
+    output logic [NUM_CHANNELS-1:0] staged_known_q,  // staged_epoch of the record is valid
+    output logic [NUM_CHANNELS-1:0] nonempty_q
+);
+
+  flag_update_t                            update_q;
+  logic         [$clog2(NUM_CHANNELS)-1:0] channel_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      update_q  <= update;
+      channel_q <= channel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q         <= '0;
+      active_q       <= '0;
+      staged_known_q <= '0;
+      nonempty_q     <= '0;
+    end else if (write_q) begin
+      if (update_q.set_busy) busy_q[channel_q] <= 1'b1;
+      if (update_q.clear_busy) busy_q[channel_q] <= 1'b0;
+      if (update_q.set_active) active_q[channel_q] <= 1'b1;
+      if (update_q.clear_active) active_q[channel_q] <= 1'b0;
+      if (update_q.set_known) staged_known_q[channel_q] <= 1'b1;
+      if (update_q.clear_known) staged_known_q[channel_q] <= 1'b0;
+      if (update_q.write_nonempty) nonempty_q[channel_q] <= update_q.nonempty;
+    end
+  end
+
+endmodule

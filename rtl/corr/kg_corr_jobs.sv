@@ -1,0 +1,290 @@
+// ============================================================================
+// kg_corr_jobs.sv : job slots and their preparation
+// ============================================================================
+
+module kg_corr_jobs
+  import kg_pkg::*;
+  import kg_corr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+           kg_if_dispatch.engine dispatch,
+    output logic                 busy,
+
+    // Slot contents
+    output slot_state_e  [SLOTS-1:0]                    slot_state_q,
+    output logic                                        take_slot_q,
+    output logic         [SLOTS-1:0][    CHANNEL_W-1:0] slot_channel_q,
+    output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_block_q,
+    output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_next_block_q,
+    output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_previous_block_q,
+    output logic         [SLOTS-1:0]                    slot_start_q,
+    output chan_cfg_t    [SLOTS-1:0]                    slot_cfg_q,
+    output chan_state_t  [SLOTS-1:0]                    slot_context_q,
+    output chan_update_t [SLOTS-1:0]                    slot_update_q,
+    output logic         [SLOTS-1:0][      INDEX_W-1:0] slot_tic_sample_q,
+
+    // Preparation results
+    output mult_t [SLOTS-1:0][              1:0][       MULTS-1:0] code_mult,
+    output mult_t [SLOTS-1:0][              1:0][       MULTS-1:0] carrier_mult,
+    output logic  [SLOTS-1:0][CODE_LENGTH_W-1:0]                   tail_chip,
+    output logic  [SLOTS-1:0][CODE_LENGTH_W-1:0]                   slew_tail_chip,
+    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_pilot_back,
+    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_data_back,
+    output logic  [SLOTS-1:0][             31:0]                   new_code_rate,
+    output logic  [SLOTS-1:0][             31:0]                   new_carrier_rate,
+    output logic  [SLOTS-1:0][  TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps,
+
+    // Job constants
+    output logic [SLOTS-1:0]                     boundary_inside,
+    output logic [SLOTS-1:0]                     stop_inside,
+    output logic [SLOTS-1:0]                     tic_inside,
+    output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first,
+    output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end,
+    output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_boundary,
+    output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_tic,
+    output logic [SLOTS-1:0]                     start_update_q,
+    output logic [SLOTS-1:0]                     start_stop_q,
+    output logic [SLOTS-1:0]                     start_slew_q,
+    output logic [SLOTS-1:0]                     mid_update_q,
+
+    // Life cycle events
+    output logic             replica_load,
+    output logic             replica_load_slot,
+    input  logic [SLOTS-1:0] replica_ready,
+    input  logic             run_take,
+    input  logic             run_finish,
+    input  logic             run_slot,
+    input  logic [SLOTS-1:0] drained,
+    input  logic [SLOTS-1:0] written
+);
+
+  localparam logic [BLOCK_OFFSET_W-1:0] BLOCK_END = BLOCK_OFFSET_W'(BLOCK_SAMPLES);
+
+  // ==========================================================================
+  // Job slots
+  // ==========================================================================
+
+  logic [SLOTS-1:0]              prep_start_q;
+  logic [SLOTS-1:0][INDEX_W-1:0] slot_start_sample_q;
+  logic [SLOTS-1:0]              slot_tic_valid_q;
+  logic                          accept;
+
+  assign dispatch.ready = rst_n && !clear && (slot_state_q[take_slot_q] == SLOT_EMPTY);
+  assign accept         = dispatch.valid && dispatch.ready;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      slot_channel_q[take_slot_q]      <= dispatch.channel;
+      slot_block_q[take_slot_q]        <= dispatch.block;
+      slot_start_q[take_slot_q]        <= dispatch.start;
+      slot_start_sample_q[take_slot_q] <= dispatch.start_sample;
+      slot_cfg_q[take_slot_q]          <= dispatch.cfg;
+      slot_context_q[take_slot_q]      <= dispatch.state;
+      slot_update_q[take_slot_q]       <= dispatch.update;
+      slot_tic_sample_q[take_slot_q]   <= dispatch.tic_sample;
+      slot_tic_valid_q[take_slot_q]    <= dispatch.tic_valid;
+    end
+  end
+
+  // The neighbouring block indices are ready long before the job needs them
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_next_block_q[slot] <= slot_block_q[slot] + 1'b1;
+      slot_previous_block_q[slot] <= slot_block_q[slot] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      take_slot_q  <= 1'b0;
+      prep_start_q <= '0;
+    end else begin
+      prep_start_q <= '0;
+      if (accept) begin
+        take_slot_q               <= !take_slot_q;
+        prep_start_q[take_slot_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign busy = (slot_state_q[0] != SLOT_EMPTY) || (slot_state_q[1] != SLOT_EMPTY);
+
+  // ==========================================================================
+  // Job preparation
+  // ==========================================================================
+
+  logic [SLOTS-1:0]                     prep_done;
+  logic [SLOTS-1:0][              11:0] boundary_samples;
+
+  logic [SLOTS-1:0]                     start_update;
+  logic [SLOTS-1:0]                     start_stop;
+  logic [SLOTS-1:0]                     start_slew;
+  logic [SLOTS-1:0]                     mid_update;
+  logic [SLOTS-1:0]                     boundary_inside_next;
+  logic [SLOTS-1:0]                     stop_inside_next;
+  logic [SLOTS-1:0]                     tic_inside_next;
+  logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first_next;
+  logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end_next;
+  logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_boundary_next;
+  logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_tic_next;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_prep
+    chan_cfg_t           cfg;
+    chan_state_t         saved;
+    chan_update_t        update;
+    logic         [12:0] boundary_sum;
+    logic                unused_fields;
+
+    assign cfg = slot_cfg_q[slot];
+    assign saved = slot_context_q[slot];
+    assign update = slot_update_q[slot];
+
+    // Loop and tracking fields belong to other units
+    assign unused_fields = ^{cfg, saved, update};
+
+    assign new_code_rate[slot] = update.code_rate_valid ? update.code_rate : saved.code_rate;
+    assign new_carrier_rate[slot] = update.carrier_rate_valid ? update.carrier_rate : saved.carrier_rate;
+    assign new_taps[slot] = update.taps_valid ? update.tap_offsets : saved.tap_offsets;
+
+    // A START is an epoch boundary of its own: an update for the start
+    // epoch applies at the start sample. Any other update applies at the
+    // first sample of the epoch it names, the one after the current epoch.
+    assign start_update[slot] = slot_start_q[slot] && update.valid && (update.epoch == saved.epoch);
+    assign start_stop[slot] = start_update[slot] && update.stop;
+    assign start_slew[slot] = start_update[slot] && update.slew_valid && !update.stop;
+    assign mid_update[slot]   = !start_update[slot] && update.valid &&
+        (update.epoch == saved.epoch + 1'b1);
+
+    assign job_first_next[slot]       = slot_start_q[slot] ?
+        BLOCK_OFFSET_W'(slot_start_sample_q[slot][BLOCK_SHIFT-1:0]) : '0;
+    assign boundary_sum = 13'(job_first_next[slot]) + 13'(boundary_samples[slot]);
+    assign boundary_inside_next[slot] = !start_stop[slot] && (boundary_samples[slot] != 12'hFFF) &&
+        (boundary_sum < 13'(BLOCK_SAMPLES));
+    assign job_boundary_next[slot] = BLOCK_OFFSET_W'(boundary_sum);
+    assign stop_inside_next[slot] = boundary_inside_next[slot] && mid_update[slot] && update.stop;
+    assign job_end_next[slot]         = start_stop[slot] ? job_first_next[slot] :
+        (stop_inside_next[slot] ? job_boundary_next[slot] : BLOCK_END);
+    assign job_tic_next[slot] = BLOCK_OFFSET_W'(slot_tic_sample_q[slot][BLOCK_SHIFT-1:0]);
+    assign tic_inside_next[slot]      = slot_tic_valid_q[slot] &&
+        (slot_tic_sample_q[slot][INDEX_W-1:BLOCK_SHIFT] == slot_block_q[slot]) &&
+        (job_tic_next[slot] >= job_first_next[slot]) && (job_tic_next[slot] < job_end_next[slot]);
+
+    kg_corr_prep prep (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .start                 (prep_start_q[slot]),
+        .length                (cfg.length),
+        .periods               (cfg.periods),
+        .pilot_secondary_length(cfg.pilot.secondary_length),
+        .data_secondary_length (cfg.data.secondary_length),
+        .chip                  (saved.chip),
+        .period                (saved.period),
+        .lengthened            (saved.lengthened),
+        .fraction              (saved.fraction),
+        .code_rate             (saved.code_rate),
+        .carrier_rate          (saved.carrier_rate),
+        .new_code_rate         (new_code_rate[slot]),
+        .new_carrier_rate      (new_carrier_rate[slot]),
+        .update_at_start       (start_update[slot]),
+        .slew_at_start         (start_slew[slot]),
+        .slew_chip             (update.slew_chip),
+        .slew_period           (update.slew_period),
+        .slew_lengthened       (update.slew_lengthened),
+        .slew_fraction         (update.slew_fraction),
+        .done                  (prep_done[slot]),
+        .boundary_samples      (boundary_samples[slot]),
+        .code_mult             (code_mult[slot][0]),
+        .carrier_mult          (carrier_mult[slot][0]),
+        .new_code_mult         (code_mult[slot][1]),
+        .new_carrier_mult      (carrier_mult[slot][1]),
+        .tail_chip             (tail_chip[slot]),
+        .slew_tail_chip        (slew_tail_chip[slot]),
+        .slew_pilot_back       (slew_pilot_back[slot]),
+        .slew_data_back        (slew_data_back[slot])
+    );
+  end
+
+  // Job constants, settled once the preparation is done and saved while the
+  // job runs, so the sequencer starts its decisions from registers.
+
+  always_ff @(posedge clk) begin
+    boundary_inside <= boundary_inside_next;
+    stop_inside     <= stop_inside_next;
+    tic_inside      <= tic_inside_next;
+    job_first       <= job_first_next;
+    job_end         <= job_end_next;
+    job_boundary    <= job_boundary_next;
+    job_tic         <= job_tic_next;
+    start_update_q  <= start_update;
+    start_stop_q    <= start_stop;
+    start_slew_q    <= start_slew;
+    mid_update_q    <= mid_update;
+  end
+
+  // ==========================================================================
+  // Slot life cycle
+  // ==========================================================================
+
+
+  always_comb begin
+    replica_load      = 1'b0;
+    replica_load_slot = 1'b0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if ((slot_state_q[slot] == SLOT_PREP) && prep_done[slot] && !prep_start_q[slot]) begin
+        replica_load      = 1'b1;
+        replica_load_slot = 1'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!rst_n || clear) begin
+        slot_state_q[slot] <= SLOT_EMPTY;
+      end else begin
+        case (slot_state_q[slot])
+          SLOT_EMPTY: begin
+            if (accept && (take_slot_q == 1'(slot))) begin
+              slot_state_q[slot] <= SLOT_PREP;
+            end
+          end
+          SLOT_PREP: begin
+            if (replica_load && (replica_load_slot == 1'(slot))) begin
+              slot_state_q[slot] <= SLOT_FILL;
+            end
+          end
+          SLOT_FILL: begin
+            if (replica_ready[slot]) begin
+              slot_state_q[slot] <= SLOT_READY;
+            end
+          end
+          SLOT_READY: begin
+            if (run_take && (run_slot == 1'(slot))) begin
+              slot_state_q[slot] <= SLOT_RUN;
+            end
+          end
+          SLOT_RUN: begin
+            if (run_finish && (run_slot == 1'(slot))) begin
+              slot_state_q[slot] <= SLOT_DRAIN;
+            end
+          end
+          SLOT_DRAIN: begin
+            if (drained[slot]) begin
+              slot_state_q[slot] <= SLOT_WRITE;
+            end
+          end
+          SLOT_WRITE: begin
+            if (written[slot]) begin
+              slot_state_q[slot] <= SLOT_EMPTY;
+            end
+          end
+          default: slot_state_q[slot] <= SLOT_EMPTY;
+        endcase
+      end
+    end
+  end
+
+endmodule

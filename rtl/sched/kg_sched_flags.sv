@@ -1,0 +1,299 @@
+// ============================================================================
+// kg_sched_flags.sv : per-channel flags of the scheduler
+// ============================================================================
+
+module kg_sched_flags
+  import kg_pkg::*;
+  import kg_sched_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,
+
+    // Ring views by band code
+    input logic [(1<<BAND_W)-1:0]                    complete_any,
+    input logic [(1<<BAND_W)-1:0]                    band_first_any,
+    input logic [(1<<BAND_W)-1:0]                    band_valid_any,
+    input logic [(1<<BAND_W)-1:0][BLOCK_INDEX_W-1:0] newest_any,
+
+    // Pick and dispatch
+    input logic                            pick_valid,
+    input logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
+    input logic                            c_cancel,
+    input logic [$clog2(NUM_CHANNELS)-1:0] c_index,
+    input logic                            e_dispatch,
+    input logic                            e_cancel,
+    input logic                            e_overrun,
+    input logic [$clog2(NUM_CHANNELS)-1:0] e_index,
+    input logic [               LAG_W-1:0] e_lag,
+
+    // Write-back
+    input logic                                  wb_commit,
+    input logic       [$clog2(NUM_CHANNELS)-1:0] wb_index,
+    input logic                                  wb_overrun,
+    input logic                                  wb_stopped,
+    input loop_mode_e                            wb_mode_after,
+
+    // Stage requests, answers and loop stages
+    input logic                            request_push,
+    input logic [$clog2(NUM_CHANNELS)-1:0] request_index,
+    input logic                            answer_valid,
+    input logic [$clog2(NUM_CHANNELS)-1:0] answer_index,
+    input logic                            answer_slew,
+    input logic                            loop_valid,
+    input logic [$clog2(NUM_CHANNELS)-1:0] loop_index,
+    input logic                            loop_slew,
+    input logic                            loop_owed,
+    input logic [$clog2(NUM_CHANNELS)-1:0] loop_owed_index,
+
+    // Sequencer events
+    input logic                                  slewed,
+    input logic                                  slewed_loop,
+    input logic       [$clog2(NUM_CHANNELS)-1:0] slewed_index,
+    input logic                                  start_handshake,
+    input logic                                  start_queued,
+    input logic       [           CHANNEL_W-1:0] start_queued_channel,
+    input logic       [$clog2(NUM_CHANNELS)-1:0] start_index,
+    input logic                                  start_done,
+    input logic                                  started,
+    input logic       [$clog2(NUM_CHANNELS)-1:0] started_index,
+    input logic       [              BAND_W-1:0] started_band,
+    input logic       [       BLOCK_INDEX_W-1:0] started_block,
+    input loop_mode_e                            started_mode,
+    input logic                                  stopped,
+    input logic       [$clog2(NUM_CHANNELS)-1:0] stopped_index,
+    input logic       [                     7:0] stopped_reason,
+    input logic                                  stop_counts,
+
+    output logic       [NUM_CHANNELS-1:0]             active_q,
+    output logic       [NUM_CHANNELS-1:0]             halting_q,
+    output halt_e      [NUM_CHANNELS-1:0]             halt_kind_q,
+    output logic       [NUM_CHANNELS-1:0]             outstanding_q,
+    output logic       [NUM_CHANNELS-1:0]             slew_command_q,
+    output logic       [NUM_CHANNELS-1:0]             slew_loop_q,
+    output logic       [NUM_CHANNELS-1:0]             loop_written_q,
+    output logic       [NUM_CHANNELS-1:0][BAND_W-1:0] band_q,
+    output loop_mode_e [NUM_CHANNELS-1:0]             mode_q,
+    output logic       [NUM_CHANNELS-1:0][       7:0] overrun_stops_q,
+    output logic       [NUM_CHANNELS-1:0][       2:0] last_reason_q,
+
+    output logic [NUM_CHANNELS-1:0] ready,
+    output logic [NUM_CHANNELS-1:0] behind,
+    output logic [NUM_CHANNELS-1:0] ahead,
+    output logic [NUM_CHANNELS-1:0] window_active,
+    output logic [NUM_CHANNELS-1:0] start_blocked,
+    output logic [NUM_CHANNELS-1:0] stop_eligible
+);
+
+  localparam int CH_W = $clog2(NUM_CHANNELS);
+
+  // ==========================================================================
+  // Channel flags
+  // ==========================================================================
+
+  logic [NUM_CHANNELS-1:0]            queued_q;
+  logic [NUM_CHANNELS-1:0]            starting_q;
+  logic [NUM_CHANNELS-1:0]            held_q;
+  logic [NUM_CHANNELS-1:0]            loop_pending_q;
+  logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag_q;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      ready[channel] = active_q[channel] && !held_q[channel] && !halting_q[channel] &&
+          !outstanding_q[channel] && !slew_command_q[channel] && !slew_loop_q[channel] &&
+          !loop_pending_q[channel] && !lag_q[channel][LAG_W-1];
+      behind[channel] = ready[channel] && ($signed(lag_q[channel]) >= $signed(LAG_W'(LAG_BEHIND)));
+      ahead[channel] = active_q[channel] && !held_q[channel] && lag_q[channel][LAG_W-1];
+    end
+  end
+
+  assign window_active = active_q | starting_q | queued_q;
+  assign start_blocked = active_q | starting_q | held_q | halting_q | outstanding_q;
+  assign stop_eligible = halting_q & ~outstanding_q & ~held_q & ~loop_pending_q;
+
+  // ==========================================================================
+  // Lag of a starting channel
+  // ==========================================================================
+
+  // Worked out continuously from the sequencer's start sample, which is
+  // steady for hundreds of cycles before the channel becomes active. A block
+  // completion in the two cycles behind the newest index taken is added.
+  logic [BLOCK_INDEX_W-1:0] start_newest_q;
+  logic [         PART_W:0] start_low_q;
+  logic [      UPPER_W-1:0] start_newest_high_q;
+  logic [      UPPER_W-1:0] start_block_high_q;
+  logic                     start_ring_valid_q;
+  logic [BLOCK_INDEX_W-1:0] start_distance;
+  logic [        LAG_W-1:0] start_lag;
+
+  logic                     start_pulse_q;
+
+  always_ff @(posedge clk) begin
+    start_newest_q <= newest_any[started_band];
+    start_pulse_q  <= complete_any[started_band];
+  end
+
+  always_ff @(posedge clk) begin
+    start_low_q         <= {1'b0, start_newest_q[PART_W-1:0]} - {1'b0, started_block[PART_W-1:0]};
+    start_newest_high_q <= start_newest_q[BLOCK_INDEX_W-1:PART_W];
+    start_block_high_q  <= started_block[BLOCK_INDEX_W-1:PART_W];
+    start_ring_valid_q  <= band_valid_any[started_band];
+  end
+
+  assign start_distance = finish_distance(start_low_q, start_newest_high_q, start_block_high_q);
+  logic [LAG_W-1:0] start_lag_base;
+
+  assign start_lag_base = saturate(start_distance);
+  assign start_lag = !(start_ring_valid_q && band_valid_any[started_band]) ? LAG_MIN :
+      start_lag_base + LAG_W'((start_pulse_q || complete_any[started_band]) &&
+                              start_lag_base != LAG_MAX);
+
+  // ==========================================================================
+  // Channel flag updates
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q        <= '0;
+      queued_q        <= '0;
+      starting_q      <= '0;
+      held_q          <= '0;
+      halting_q       <= '0;
+      outstanding_q   <= '0;
+      slew_command_q  <= '0;
+      slew_loop_q     <= '0;
+      loop_pending_q  <= '0;
+      loop_written_q  <= '0;
+      lag_q           <= '0;
+      band_q          <= '0;
+      mode_q          <= '{default: LOOP_OPEN};
+      halt_kind_q     <= '{default: HALT_COMMAND};
+      overrun_stops_q <= '0;
+      last_reason_q   <= '0;
+    end else begin
+
+      // Lag follows block completions
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (band_first_any[band_q[channel]]) begin
+          lag_q[channel] <= '0;
+        end else if (complete_any[band_q[channel]] && $signed(lag_q[channel]) != LAG_MAX) begin
+          lag_q[channel] <= lag_q[channel] + 1'b1;
+        end
+      end
+
+      // Pick, cancel and dispatch
+      if (pick_valid) begin
+        held_q[pick_channel] <= 1'b1;
+      end
+      if (c_cancel) begin
+        held_q[c_index] <= 1'b0;
+      end
+      if (e_cancel || e_dispatch) begin
+        lag_q[e_index] <= e_lag;
+      end
+      if (e_cancel) begin
+        held_q[e_index] <= 1'b0;
+      end
+      if (e_overrun) begin
+        held_q[e_index]      <= 1'b0;
+        halting_q[e_index]   <= 1'b1;
+        halt_kind_q[e_index] <= HALT_OVERRUN;
+      end
+
+      // Write-back
+      if (wb_commit) begin
+        held_q[wb_index] <= 1'b0;
+        if (wb_overrun) begin
+          halting_q[wb_index]   <= 1'b1;
+          halt_kind_q[wb_index] <= HALT_OVERRUN;
+        end else if (wb_stopped) begin
+          halting_q[wb_index]   <= 1'b1;
+          halt_kind_q[wb_index] <= HALT_COMMAND;
+        end else begin
+          mode_q[wb_index] <= wb_mode_after;
+        end
+      end
+
+      // Stage requests and answers
+      if (request_push) begin
+        outstanding_q[request_index] <= 1'b1;
+      end
+      if (answer_valid) begin
+        outstanding_q[answer_index] <= 1'b0;
+        if (answer_slew) begin
+          slew_command_q[answer_index] <= 1'b1;
+        end
+      end
+      // A dump of a tracking or Tong channel owes one loop update, and the
+      // channel is neither dispatched nor stopped until it is written.
+      if (loop_owed) begin
+        loop_pending_q[loop_owed_index] <= 1'b1;
+      end
+      if (loop_valid) begin
+        loop_written_q[loop_index] <= 1'b1;
+        loop_pending_q[loop_index] <= 1'b0;
+        if (loop_slew) begin
+          slew_loop_q[loop_index] <= 1'b1;
+        end
+      end
+      if (slewed) begin
+        if (slewed_loop) begin
+          slew_loop_q[slewed_index] <= 1'b0;
+        end else begin
+          slew_command_q[slewed_index] <= 1'b0;
+        end
+      end
+
+      // Start
+      if (start_queued && int'(start_queued_channel) < NUM_CHANNELS) begin
+        queued_q[CH_W'(start_queued_channel)] <= 1'b1;
+      end
+      if (start_handshake) begin
+        starting_q[start_index] <= 1'b1;
+        queued_q[start_index]   <= 1'b0;
+      end
+      if (start_done) begin
+        starting_q <= '0;
+      end
+      if (started) begin
+        active_q[started_index]       <= 1'b1;
+        band_q[started_index]         <= started_band;
+        mode_q[started_index]         <= started_mode;
+        lag_q[started_index]          <= start_lag;
+        outstanding_q[started_index]  <= 1'b1;
+        halting_q[started_index]      <= 1'b0;
+        slew_command_q[started_index] <= 1'b0;
+        slew_loop_q[started_index]    <= 1'b0;
+        loop_pending_q[started_index] <= 1'b0;
+        loop_written_q[started_index] <= 1'b0;
+      end
+
+      // Stop
+      if (stopped) begin
+        last_reason_q[stopped_index] <= stopped_reason[2:0];
+      end
+      if (stop_counts) begin
+        active_q[stopped_index]  <= 1'b0;
+        halting_q[stopped_index] <= 1'b0;
+      end
+      if (stop_counts && stopped_reason == REASON_OVERRUN &&
+          overrun_stops_q[stopped_index] != '1) begin
+        overrun_stops_q[stopped_index] <= overrun_stops_q[stopped_index] + 1'b1;
+      end
+
+      // Timebase restart stops every active channel
+      if (restart) begin
+        held_q <= '0;
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          if (active_q[channel] && !halting_q[channel]) begin
+            halting_q[channel]   <= 1'b1;
+            halt_kind_q[channel] <= HALT_TIMEBASE;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
