@@ -1,0 +1,2 @@
+rtl/loop/kg_loop_checker.sv
+rtl/loop/kg_loop_bind.sv
