@@ -49,8 +49,7 @@ module kg_regs
     output acq_cfg_t       acq_cfg,
     output logic           acq_start,
     output logic           acq_abort,
-    input  logic           acq_busy,
-    input  logic     [7:0] acq_job,
+    input  acq_status_t    acq_status,
     input  logic           acq_done,
 
     // Time
@@ -67,6 +66,10 @@ module kg_regs
     output logic irq_time,
     output logic irq_error
 );
+
+  logic acq_busy;
+
+  assign acq_busy = acq_status.busy;
 
   // ==========================================================================
   // Constants
@@ -370,6 +373,7 @@ module kg_regs
   logic                   acq_abort_q;
   logic                   tic_arm_q;
   logic                   tic_now_q;
+  logic                   refused_clear_q;
   logic                   pps_arm_q;
   logic                   pps_step_q;
   logic [           31:0] pps_step_value_q;
@@ -392,6 +396,7 @@ module kg_regs
       acq_abort_q      <= 1'b0;
       tic_arm_q        <= 1'b0;
       tic_now_q        <= 1'b0;
+      refused_clear_q  <= 1'b0;
       pps_arm_q        <= 1'b0;
       pps_step_q       <= 1'b0;
       pps_step_value_q <= '0;
@@ -404,6 +409,8 @@ module kg_regs
       acq_abort_q <= execute_write && rw_hit_q[RW_ACQ_CTRL] && full_strobe && decode_wdata_q[1];
       tic_now_q <= execute_write && rw_hit_q[RW_TIC_CTRL] && full_strobe && decode_wdata_q[1];
       tic_arm_q <= rw_write[RW_TIC_NEXT_HI];
+      refused_clear_q <= execute_write && special_q == SPECIAL_TIC_STATUS && full_strobe &&
+          decode_wdata_q[16];
       pps_arm_q <= rw_write[RW_PPS_START_HI];
       pps_step_q <= execute_write && special_q == SPECIAL_PPS_STEP && full_strobe;
       load_start_q <= load_write && decode_wdata_q[0];
@@ -573,15 +580,24 @@ module kg_regs
       end
       SPECIAL_BW_DATA: special_rdata = bw_read_q;
       SPECIAL_ACQ_STATUS: begin
-        special_rdata[15:8] = acq_job;
-        special_rdata[0]    = acq_busy;
+        special_rdata[23:16] = acq_status.result;
+        special_rdata[15:8]  = acq_status.job_number;
+        special_rdata[0]     = acq_status.busy;
       end
+      SPECIAL_ACQ_CYCLES: special_rdata = acq_status.cycles;
+      SPECIAL_ACQ_FIRST_LO: special_rdata = acq_status.first_count[31:0];
+      SPECIAL_ACQ_FIRST_HI: special_rdata = acq_status.first_count[63:32];
       SPECIAL_DOPPLER_INDEX: special_rdata[DOPPLER_W-1:0] = doppler_index_q;
       SPECIAL_DOPPLER_DATA: special_rdata = doppler_read_q;
       SPECIAL_TIC_STATUS: begin
         special_rdata[16]   = time_status.tic_refused;
         special_rdata[15:8] = time_status.tic_number;
+        special_rdata[2]    = time_status.tic_armed;
         special_rdata[1:0]  = time_status.tic_pending;
+      end
+      SPECIAL_EVENT_STATUS: begin
+        special_rdata[31:16] = time_status.pps_dropped;
+        special_rdata[15:0]  = time_status.events_dropped;
       end
       SPECIAL_RING_WRITE:
       special_rdata[RING_PTR_W-1:0] = ring_status_in[index_q[1:0]].write_pointer;
@@ -707,6 +723,7 @@ module kg_regs
   assign time_cfg.pps_width          = rw_q[RW_PPS_WIDTH];
   assign time_cfg.pps_start          = {rw_q[RW_PPS_START_HI], rw_q[RW_PPS_START_LO]};
 
+  assign time_command.refused_clear  = refused_clear_q;
   assign time_command.tic_arm        = tic_arm_q;
   assign time_command.tic_now        = tic_now_q;
   assign time_command.pps_arm        = pps_arm_q;

@@ -126,12 +126,16 @@ module kg_regs_decode
 
         REGION_ACQ: begin
           if (offset == 6'd1) special_d = SPECIAL_ACQ_STATUS;
+          if (offset == 6'd11) special_d = SPECIAL_ACQ_CYCLES;
+          if (offset == 6'd12) special_d = SPECIAL_ACQ_FIRST_LO;
+          if (offset == 6'd13) special_d = SPECIAL_ACQ_FIRST_HI;
           if (offset == 6'd16) special_d = SPECIAL_DOPPLER_INDEX;
           if (offset == 6'd17) special_d = SPECIAL_DOPPLER_DATA;
         end
 
         REGION_TIME: begin
           if (offset == 6'd4) special_d = SPECIAL_TIC_STATUS;
+          if (offset == 6'd10) special_d = SPECIAL_EVENT_STATUS;
           if (offset == 6'd15) special_d = SPECIAL_PPS_STEP;
         end
 

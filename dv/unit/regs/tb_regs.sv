@@ -80,6 +80,7 @@ module tb_regs
   logic                                                              acq_busy;
   logic           [                  7:0]                            acq_job;
   logic                                                              acq_done;
+  acq_status_t                                                       acq_status;
   time_cfg_t                                                         time_cfg;
   time_command_t                                                     time_command;
   time_status_t                                                      time_status;
@@ -126,8 +127,7 @@ module tb_regs
       .acq_cfg        (acq_cfg),
       .acq_start      (acq_start),
       .acq_abort      (acq_abort),
-      .acq_busy       (acq_busy),
-      .acq_job        (acq_job),
+      .acq_status     (acq_status),
       .acq_done       (acq_done),
       .time_cfg       (time_cfg),
       .time_command   (time_command),
@@ -152,6 +152,13 @@ module tb_regs
 
   assign ring_progress               = source_pulse[3:0];
   assign acq_done                    = source_pulse[4];
+
+  // Job stand-in: busy and job number only
+  always_comb begin
+    acq_status            = '0;
+    acq_status.busy       = acq_busy;
+    acq_status.job_number = acq_job;
+  end
   assign tic_done                    = source_pulse[5];
   assign event_tag                   = source_pulse[6];
   assign pps_edge                    = source_pulse[7];

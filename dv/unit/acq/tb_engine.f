@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+-y rtl/common/macros
++libext+.sv
++incdir+dv/unit/acq
+rtl/dfe/kg_dfe_trig.sv
+-f rtl/acq/acq.f
+-f rtl/acq/acq_checkers.f
+dv/unit/acq/tb_acq_engine.sv

@@ -1,0 +1,1 @@
+dv/unit/acq_fft/tb_acq_fft_lint.sv

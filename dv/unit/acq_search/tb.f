@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-y rtl/common/macros
++libext+.sv
+rtl/dfe/kg_dfe_trig.sv
+-f rtl/acq/acq_search.f
+-f rtl/acq/acq_search_checkers.f
+dv/unit/acq_search/tb_acq_search.sv
