@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/common/checkers/checkers.f
+-f rtl/time/time.f
+-f rtl/time/time_checkers.f
+dv/unit/time/tb_time.sv

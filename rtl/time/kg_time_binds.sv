@@ -1,0 +1,52 @@
+// ============================================================================
+// kg_time_binds.sv : binds the time unit checkers
+// ============================================================================
+
+bind kg_time kg_time_checker checker_inst (
+    .adc_clk           (adc_clk),
+    .adc_rst_n         (adc_rst_n),
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_n),
+    .pps_out           (pps_out),
+    .pps_qerr          (pps_qerr),
+    .pps_qerr_valid    (pps_qerr_valid),
+    .command_dst_valid (command_dst_valid),
+    .pps_produced      (pps_inst.record_q),
+    .event_wr_ready    (event_wr_ready),
+    .events_dropped_adc(drops_adc.events),
+    .tic_pending       (status.tic_pending),
+    .records_valid     (records.valid),
+    .records_ready     (records.ready),
+    .records_data      (records.data),
+    .latches_valid     (latches.valid),
+    .latches_ready     (latches.ready),
+    .latches_kind      (latches.data[3:0]),
+    .busy              (busy),
+    .live              (live),
+    .slot_count        (slot_count),
+    .tic_done          (tic_done),
+    .event_tag         (event_tag),
+    .pps_edge          (pps_edge)
+);
+
+bind kg_time_pending kg_time_slots_checker #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) checker_inst (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .restart      (restart),
+    .set_valid    (set_valid),
+    .set_slot     (set_slot),
+    .valid_q      (valid_q),
+    .aborting_q   (aborting_q),
+    .pending_q    (pending_q),
+    .owed_q       (owed_q),
+    .outstanding_q(outstanding_q),
+    .oldest_q     (oldest_q),
+    .owed_taken   (owed_taken),
+    .owed_slot    (owed_slot),
+    .latch_taken  (latch_taken),
+    .latch_slot   (latch_slot),
+    .done_taken   (done_taken),
+    .done_slot    (done_slot)
+);

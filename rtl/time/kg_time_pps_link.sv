@@ -1,0 +1,146 @@
+// ============================================================================
+// kg_time_pps_link.sv : PPS settings and commands toward the ADC clock
+// ============================================================================
+
+module kg_time_pps_link
+  import kg_pkg::*;
+  import kg_time_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Registers
+    input pps_settings_t               settings,
+    input logic          [COUNT_W-1:0] start,
+    input logic                        arm,
+    input logic                        step,
+    input logic          [       31:0] step_value,
+
+    // The ADC side has lost its settings, already synchronized
+    input logic config_wanted,
+
+    // Handshake source side
+    output logic         send_valid,
+    input  logic         send_ready,
+    output pps_command_t send_data
+);
+
+  // ==========================================================================
+  // Waiting commands
+  // ==========================================================================
+
+  // Settings are sent whenever they differ from the last copy sent, so the
+  // ADC side ends with the current values however the writes fall. A core
+  // reset leaves a disarm waiting, so the ADC side drops the old schedule.
+  pps_settings_t               sent_q;
+  logic                        sent_valid_q;
+  logic                        disarm_q;
+  logic                        arm_q;
+  logic          [COUNT_W-1:0] start_q;
+  logic                        step_q;
+  logic          [       31:0] step_sum_q;
+  logic                        settings_due;
+
+  assign settings_due = !sent_valid_q || (settings != sent_q) || config_wanted;
+
+  // ==========================================================================
+  // Choice, disarm first, then settings, arm and step
+  // ==========================================================================
+
+  pps_command_e kind;
+  logic         waiting;
+
+  always_comb begin
+    if (disarm_q) begin
+      kind = PPS_DISARM;
+    end else if (settings_due) begin
+      kind = PPS_CONFIG;
+    end else if (arm_q) begin
+      kind = PPS_ARM;
+    end else begin
+      kind = PPS_STEP;
+    end
+  end
+
+  assign waiting = disarm_q || settings_due || arm_q || step_q;
+
+  // ==========================================================================
+  // Offer, held until the crossing takes it
+  // ==========================================================================
+
+  logic         offer_q;
+  pps_command_t offer_data_q;
+  logic         load;
+
+  assign load       = waiting && (!offer_q || send_ready);
+  assign send_valid = offer_q;
+  assign send_data  = offer_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else if (load) begin
+      offer_q <= 1'b1;
+    end else if (send_ready) begin
+      offer_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      offer_data_q.kind <= kind;
+      case (kind)
+        PPS_CONFIG: offer_data_q.payload <= settings;
+        PPS_ARM:    offer_data_q.payload <= PPS_PAYLOAD_W'(start_q);
+        PPS_STEP:   offer_data_q.payload <= PPS_PAYLOAD_W'(step_sum_q);
+        default:    offer_data_q.payload <= '0;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Updates
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid_q <= 1'b0;
+      disarm_q     <= 1'b1;
+      arm_q        <= 1'b0;
+      step_q       <= 1'b0;
+      step_sum_q   <= '0;
+    end else begin
+      if (load && kind == PPS_DISARM) begin
+        disarm_q <= 1'b0;
+      end
+      if (load && kind == PPS_CONFIG) begin
+        sent_valid_q <= 1'b1;
+      end
+
+      // An arm replaces the schedule, so steps written before it are dropped
+      if (arm) begin
+        arm_q  <= 1'b1;
+        step_q <= 1'b0;
+      end else if (load && kind == PPS_ARM) begin
+        arm_q <= 1'b0;
+      end
+
+      if (step) begin
+        step_q     <= 1'b1;
+        step_sum_q <= (load && kind == PPS_STEP) || !step_q ? step_value : step_sum_q + step_value;
+      end else if (load && kind == PPS_STEP) begin
+        step_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && kind == PPS_CONFIG) begin
+      sent_q <= settings;
+    end
+    if (arm) begin
+      start_q <= start;
+    end
+  end
+
+endmodule

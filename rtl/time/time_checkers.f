@@ -1,0 +1,3 @@
+rtl/time/kg_time_checker.sv
+rtl/time/kg_time_slots_checker.sv
+rtl/time/kg_time_binds.sv
