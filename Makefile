@@ -47,7 +47,11 @@ build_params = NUM_CHANNELS=$(call build_field,$(1),2) \
 BUILD_NAMES := $(foreach entry,$(BUILDS),$(word 1,$(subst :, ,$(entry))))
 
 # Unit tops linted on their own: module=list[+list..], after the common list
-LINT_UNIT_TOPS :=
+LINT_UNIT_TOPS := \
+	kg_acq_accum=rtl/acq/acq_search.f \
+	kg_acq_peak=rtl/acq/acq_search.f \
+	kg_acq_cache=rtl/acq/acq_search.f \
+	tb_acq_fft_lint=rtl/acq/acq_fft.f+dv/unit/acq_fft/lint.f
 
 unit_module = $(word 1,$(subst =, ,$(1)))
 unit_lists  = $(COMMON_LIST) $(subst +, ,$(word 2,$(subst =, ,$(1))))

@@ -471,8 +471,111 @@ and the count is then set to ``BLANK_HOLD`` if the sample exceeds, else
 reduced by one, not below zero. A blanked sample becomes zero. With
 ``BLANK_ENABLE`` clear nothing is blanked and the hold count stays at zero.
 
-**Adaptive notches.** Not built yet. Each notch passes its input unchanged,
-and ``MIT_NOTCH_FREQ`` reads zero.
+**Adaptive notches.** The two notches of a sub-band work side by side on
+the blanker output and share one error signal, the notch output ``y``. Notch
+``j`` (0 or 1) holds a complex tone amplitude ``A_j`` (two 27-bit signed
+components in units of 2^-12), a phase ``P_j`` (24 bits, in units of 2^-24
+cycle) and a frequency ``F_j`` (24-bit two's complement, in units of 2^-24
+cycle per sample). It subtracts its tone estimate from the sample, and each
+sample moves ``A_j`` toward the tone in ``y`` and ``F_j`` by one step toward
+the strongest narrowband component near it. With ``F_j`` held, one notch
+alone is the complex first-order notch
+
+``H(z) = (1 - e^(j t) z^-1) / (1 - (15/16) e^(j t) z^-1)``, with
+``t = 2 pi F_j / 2^24``,
+
+and two notches place a zero on the unit circle at each frequency.
+
+The notch table has 1,024 entries,
+
+* ``ncos_p = round(2047 cos(2 pi p / 1024))`` and
+* ``nsin_p = round(2047 sin(2 pi p / 1024))``, for ``p`` from 0 to 1023,
+
+rounded to the nearest integer (no value is a tie). Each notch has the
+settings ``NOTCH_ENABLE[j]`` and ``SHIFT`` of ``MIT_NOTCH``, and ``SHIFT``
+is shared by both. Every sample ``x`` (14-bit I and Q) is processed in the
+following steps, where ``>>`` is an arithmetic shift (floor), ``sgn(0)`` is
+0 and ``sat27`` limits to -2^26 to 2^26 - 1.
+
+1. Each notch takes ``p = P_j[23:14]``, ``u = ncos_p`` and ``w = nsin_p``.
+2. ``B = A_j >> 8`` per component, so ``B`` has 19 bits.
+3. ``v_i = B_i u - B_q w`` and ``v_q = B_i w + B_q u``, and the tone
+   estimate is ``r_j = (v + 2^14) >> 15`` per component.
+4. The output is ``y = sat14(x - r_0 - r_1)`` per component, or zero when
+   the sample is blanked.
+5. Each enabled notch, blanked sample or not, sets
+   ``P_j = (P_j + F_j) mod 2^24``.
+6. Each enabled notch, unless the sample is blanked, forms
+   ``e_i = y_i u + y_q w`` and ``e_q = y_q u - y_i w``, sets
+   ``A_j = sat27(A_j + ((e + 4) >> 3))`` per component, forms
+   ``d = y_i r_jq - y_q r_ji`` and sets
+   ``F_j = (F_j - sgn(d) 2^SHIFT) mod 2^24``.
+
+A disabled notch holds its start state: ``A_j = 0``, ``P_j = 0``, and
+``F_j = +2^22`` for notch 0 and ``-2^22`` for notch 1 (a quarter of the
+sample rate above and below the band centre). Its tone estimate ``r_j`` is
+then zero, so with both notches disabled ``y = x`` and the chain is the
+same as without notches. The start frequencies differ because two notches
+that see the same error and start alike would move together.
+
+At a restart every notch returns to its start state. A notch that is
+enabled at a window boundary starts from its start state with the first
+sample of the window, and one that is disabled there drops its state. A
+change of ``SHIFT`` keeps the state. A core reset disables both notches.
+
+The notches delay no sample. Output sample ``n`` is formed from input
+samples up to ``n``, so the sample index and the group delays of section
+3.6 are unchanged. An enabled notch has the group delay of ``H(z)``, which
+is 1/62 sample at the frequency opposite its centre and grows near the
+centre. It is not compensated.
+
+The notch requirements are given in the following table. They hold for
+``SHIFT`` from 4 to 15, with each jammer a complex tone of magnitude 1,024
+in independent Gaussian noise of standard deviation 32 per component,
+rounded to integers
+(27 dB above the noise). A jammer is locked from the sample after which the
+frequency of some enabled notch stays within the readback bound of the
+jammer's frequency, taken as a distance on the circle of frequencies. The
+depth is ``20 log10(1024 / |m|)``, where ``m`` is the mean of
+``y e^(-j psi)`` over the last 8,192 samples of a run that lasts at least
+the lock bound and 8,192 samples more, and ``psi`` is the jammer's phase.
+``D`` is the distance in cycles per sample from the start frequency of the
+enabled notch to the jammer at the first sample of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Condition
+     - Target
+     - Tests
+   * - Lock time, CW jammer
+     - One notch enabled
+     - ``D 2^(24 - SHIFT) + 1,024`` samples or less
+     - ``mitig_notch_cw_*``
+   * - Lock time, swept jammer
+     - One notch enabled, sweep rate up to ``2^(SHIFT - 26)`` cycle per
+       sample per sample
+     - ``(4/3) D 2^(24 - SHIFT) + 1,024`` samples or less
+     - ``mitig_notch_sweep_*``
+   * - Lock time, two CW jammers
+     - Both notches enabled, jammers at least 0.1 cycle per sample apart,
+       the second of magnitude 724
+     - ``2^(23 - SHIFT) + 1,024`` samples or less for both
+     - ``mitig_notch_pair_*``
+   * - Frequency readback
+     - Every window that ends after the lock
+     - within ``2^(SHIFT - 4) + 16`` LSB of ``MIT_NOTCH_FREQ`` (units of
+       2^-16 cycle per sample)
+     - all of the above
+   * - Suppression depth, CW
+     - Each jammer, one or two
+     - 40 dB or more
+     - ``mitig_notch_cw_*``, ``mitig_notch_pair_*``
+   * - Suppression depth, swept
+     - One jammer
+     - 30 dB or more
+     - ``mitig_notch_sweep_*``
 
 **Requantizer.** Each 14-bit component ``v`` becomes the 4-bit signed value
 
@@ -502,6 +605,8 @@ saw.
 * ``POWER_OUT``: the sum of ``i^2 + q^2`` of the 4-bit outputs,
 * ``BLANK_COUNT``: the number of blanked samples,
 * ``SCALE``: the scale used in the window,
+* ``NOTCH_FREQ``: ``F_j[23:8]`` of each notch after the window's last
+  sample, or zero for a notch that was disabled in the window,
 
 and increments ``WINDOW_SEQUENCE``. Settings written while the timebase is
 open take effect at a window boundary. Which window is not specified, so a
@@ -661,7 +766,7 @@ window). Reserved bits read as zero and must be written as zero.
      -
    * - 24
      - ``CH_TONG_THRESHOLD``
-     - [31:0] prompt power threshold
+     - [31:0] prompt magnitude threshold (section 6.8)
      -
    * - 25
      - ``CH_BUMP``
@@ -684,7 +789,8 @@ the request and the response.
    * - 32
      - ``CH_STATE``
      - [0] active, [3:1] last stop reason, [15:8] overrun stops (saturating),
-       [23:16] C/N0 estimate in dB-Hz, [24] phase lock, [25] C/N0 lock
+       [23:16] C/N0 estimate in dB-Hz, [24] phase lock, [25] C/N0 lock,
+       [29:26] bandwidth entry in use (section 6)
    * - 33
      - ``CH_EPOCH``
      - Epoch number of the newest dump
@@ -1068,37 +1174,411 @@ responses.
 6 Loop engine
 =============
 
-The loop engine is not built yet. This section states its behaviour at the
-ports. Its fixed-point arithmetic will be specified when it is designed, and
-until then a test of tracking mode compares only with the double-precision
-reference.
+The loop engine sits between the ordered dump queue and the dump ring. It
+reads every record of the dump ring's stream in order, processes each dump,
+and passes every record on in the order it arrived. For the dump of epoch
+``e`` of a channel in tracking or Tong mode it computes an update for epoch
+``e + 2`` (modulo 2^32), which applies as described in section 6.11. It also
+keeps the channel's C/N0 estimate and lock detectors, which are read in
+``CH_STATE`` and in the PHASE_LOCK flag of the dump. All arithmetic in this
+section is exact integer arithmetic, and a verifier can reproduce every
+update, flag and status field from the records, the configuration, the
+commands and the bandwidth table.
 
-In tracking mode, the dump of epoch ``e`` produces a carrier rate and a code
-rate that apply at epoch ``e + 2``, as if a CARRIER_RATE and a CODE_RATE
-command had named ``e + 2``. A command that names the same epoch overrides
-the loop's value for that field. The loop's values apply only when the mode in
-force at that epoch, after its commands, is tracking or Tong search. Bypass
-leaves the rates to commands.
+The notation of the following table is used throughout the section.
 
-The discriminators are the Costas and four-quadrant arctangent PLL, the
-cross-dot FLL and the normalized early-minus-late DLL. The arctangent is
-within 2^-12 cycle of the double-precision atan2. The carrier loop is a
-third-order PLL aided by a second-order FLL, and the code loop a DLL aided by
-the carrier rate times ``CH_AIDING``. The bandwidth table (section 8.7) holds
-16 entries of coefficients, and the entry in use follows the C/N0 estimate,
-from ``CH_CTRL.BANDWIDTH`` as the starting entry.
+.. list-table::
+   :header-rows: 1
 
-The bump-jump monitor counts epochs in which the very-early or very-late
-magnitude exceeds the prompt magnitude, and on reaching ``CH_BUMP`` it issues a
-slew of the very-early (or very-late) offset, rounded to whole 1/256 chips,
-at epoch ``e + 2``.
+   * - Notation
+     - Meaning
+   * - ``floor(a / 2^k)``
+     - Division rounded toward minus infinity (an arithmetic right shift)
+   * - ``T(w, x)``
+     - The product of coefficient word ``w`` and signed value ``x``
+       (section 6.5)
+   * - ``wrap_k(a)``
+     - ``a`` reduced to a ``k``-bit two's complement value
+   * - ``clamp(a, lo, hi)``
+     - ``a`` limited to the range ``lo`` to ``hi``
+   * - ``bitlen(a)``
+     - Number of bits of the unsigned value ``a`` without leading zeros
+       (``bitlen(0) = 0``)
 
-In Tong mode, a dump whose prompt power exceeds ``CH_TONG_THRESHOLD`` raises
-the counter, and one that does not lowers it. At the detection count the mode
-switches to tracking. At zero the cell is dismissed: a slew of the Tong step
-is issued for epoch ``e + 2``, the counter returns to the initial count, and
-dumps are ignored by the counter until the first epoch that ran wholly after
-that slew.
+6.1 Records and order
+---------------------
+
+Records leave the loop engine in the order they entered it. A dump record
+leaves with bit 5 of its flags (PHASE_LOCK) set to the phase-lock state of
+section 6.6 after the dump has been processed, and every other bit unchanged.
+Command status and channel-stop records pass unchanged, so they keep their
+order relative to the dumps. The LOOP flag of a dump is set by the engine
+that correlated it, when a rate of that epoch came from the loop.
+
+The mode of a dump is the loop mode in force at its epoch: ``LOOP_MODE`` of
+``CH_CTRL`` from the START, changed by LOOP_MODE commands and by the loop's
+own switch from Tong to tracking (section 6.8), each from the epoch at which
+it applies. A dump in tracking mode runs the loop filters (section 6.5) and
+the bump-jump monitor (section 6.9). A dump in Tong mode runs the Tong
+counter (section 6.8). Every dump, in any mode, runs the discriminators, the
+C/N0 estimator and the lock detectors. A dump whose mode differs from the
+mode of the channel's previous dump since its START, or that is the first
+dump since its START, enters its mode. Entering tracking clears the
+frequency-rate accumulator ``a`` and the bump-jump counters. Entering Tong
+mode loads the Tong counter with the initial count and clears the detected
+mark.
+
+The engine accepts one record every 32 core cycles.
+
+6.2 Channel loop state
+----------------------
+
+Each channel has the loop state in the following table. It is set up by the
+APPLIED status record of the channel's START and changed by the later
+records of the channel, in stream order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Value at the START record
+   * - ``v``, carrier frequency accumulator
+     - 48, signed
+     - ``CH_START_CARRIER_RATE * 2^16``
+   * - ``a``, carrier frequency-rate accumulator
+     - 48, signed
+     - 0
+   * - ``c``, code rate accumulator
+     - 48, signed
+     - ``CH_START_CODE_RATE * 2^16 - A(CH_START_CARRIER_RATE)``
+   * - ``p``, previous four-quadrant prompt phase
+     - 16, signed, with a valid mark
+     - Not valid
+   * - ``m``, phase-lock metric
+     - 16, unsigned
+     - 16,384 (1/4 cycle)
+   * - Tong counter ``k``, detected mark
+     - 8, unsigned, and 1
+     - Initial count of ``CH_TONG``, clear
+   * - Bump-jump counters ``be``, ``bl``
+     - 8 each, unsigned
+     - 0
+   * - Hold-off epoch ``h``, with a valid mark
+     - 32
+     - Not valid
+   * - Very-early and very-late offsets ``d_VE``, ``d_VL``
+     - 16 each, signed
+     - From ``CH_TAPS_EARLY`` and ``CH_TAPS_LATE``
+   * - Bandwidth entry ``b``
+     - 4
+     - ``CH_CTRL.BANDWIDTH[3:0]``
+   * - C/N0 window: count ``wc``, shift ``g``, sums ``S2``, ``S4``
+     - 6, 5, 29 and 53, unsigned
+     - 0
+   * - C/N0 estimate, phase lock, C/N0 lock
+     - 8, 1, 1
+     - 0
+
+The aiding product is ``A(r) = floor(CH_AIDING * r / 2^16)`` for a signed
+32-bit rate ``r``, with ``CH_AIDING`` unsigned, which gives a 48-bit value.
+The start carrier rate is signed and the start code rate unsigned. The
+configuration words are those of the channel at its START.
+
+APPLIED status records of other commands change the state in stream order,
+as listed in the following table. Their order in the stream is that of
+section 4.12, so a command that names epoch ``x`` changes the state after the
+dump of ``x - 1`` and before the dump of ``x`` is processed. Other status
+records and other opcodes leave the state unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Change
+   * - CARRIER_RATE (payload ``R``, signed)
+     - ``v = R * 2^16``, ``a = 0``
+   * - CODE_RATE (payload ``R``, unsigned)
+     - ``c = R * 2^16 - A(floor(v / 2^16))``
+   * - TAP_OFFSETS
+     - ``d_VE`` and ``d_VL`` from the low and high payload words, as
+       ``CH_TAPS_EARLY[15:0]`` and ``CH_TAPS_LATE[31:16]``
+   * - BANDWIDTH
+     - ``b`` = payload [3:0]
+
+A channel-stop record clears the phase lock and C/N0 lock of the channel and
+leaves the rest of its state. A new START sets the state up again.
+
+6.3 CORDIC
+----------
+
+One pipelined CORDIC serves every discriminator. In circular vectoring mode
+it turns a complex accumulator pair ``(X, Y)`` (I and Q, signed 32-bit) into
+a four-quadrant phase and a magnitude. In linear mode it divides.
+
+**Vectoring.** A pair with ``X = Y = 0`` gives phase 0 and magnitude 0.
+Otherwise the steps are:
+
+1. If ``X < 0``, then ``x0 = -X``, ``y0 = -Y`` and ``z0 = 2^23``. Otherwise
+   ``x0 = X``, ``y0 = Y`` and ``z0 = 0``.
+2. With ``A = max(x0, |y0|)`` and ``s = 32 - bitlen(A)``, so that
+   ``A * 2^s`` lies in [2^31, 2^32): ``x = x0 * 2^s``, ``y = y0 * 2^s`` and
+   ``z = z0``.
+3. For ``i = 0`` to 15: if ``y >= 0``, then ``x' = x + floor(y / 2^i)``,
+   ``y' = y - floor(x / 2^i)``, ``z' = z + α_i``. Otherwise
+   ``x' = x - floor(y / 2^i)``, ``y' = y + floor(x / 2^i)``,
+   ``z' = z - α_i``. Both use the old ``x`` and ``y``. ``x`` and ``y`` never
+   exceed 35 bits, and ``z`` is kept as ``wrap_24``.
+4. The phase is ``wrap_16(floor((z + 2^7) / 2^8))`` in units of 2^-16 cycle.
+   The magnitude is ``M = floor((x + 2^(s-1)) / 2^s)`` for ``s > 0``, and
+   ``M = x`` for ``s = 0``.
+
+The angles ``α_i = round(2^24 atan(2^-i) / 2 pi)`` in units of 2^-24 cycle are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``α_i``
+     - 2,097,152
+     - 1,238,021
+     - 654,136
+     - 332,050
+     - 166,669
+     - 83,416
+     - 41,718
+     - 20,860
+   * - ``i``
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - ``α_i``
+     - 10,430
+     - 5,215
+     - 2,608
+     - 1,304
+     - 652
+     - 326
+     - 163
+     - 81
+
+The phase is within 2^-12 cycle of ``atan2(Y, X) / 2 pi`` in double
+precision for every input pair. The magnitude keeps the CORDIC gain of about
+1.64676, which is not removed, because every use of a magnitude is a ratio
+or a comparison with a firmware threshold.
+
+**Linear mode.** A quotient ``q = y / x`` with ``|y| <= x`` is formed from a
+signed ``y`` and an unsigned ``x``. If ``x = 0``, ``q = 0``. Otherwise, with
+``n = bitlen(x) - 32``, ``x`` and ``y`` become ``floor(x / 2^n)`` and
+``floor(y / 2^n)`` when ``n > 0``, and ``x * 2^-n`` and ``y * 2^-n`` when
+``n <= 0``, so that ``x`` lies in [2^31, 2^32). Then ``z = 0``. For ``i = 0``
+to 15: if ``y >= 0``, then ``y = y - floor(x / 2^i)`` and
+``z = z + 2^(15-i)``; otherwise ``y = y + floor(x / 2^i)`` and
+``z = z - 2^(15-i)``. The quotient is ``clamp(z, -32767, 32767)`` in units
+of 2^-15.
+
+6.4 Discriminators
+------------------
+
+Each dump is vectored five times: pilot prompt ``P``, very early ``VE``,
+early ``E``, late ``L`` and very late ``VL``. The results are the prompt
+phase ``φ4`` and the magnitudes ``M_P``, ``M_VE``, ``M_E``, ``M_L`` and
+``M_VL``. The data prompt is not used by the loop. The discriminators are
+given in the following table, in units of 2^-16 cycle for the carrier and
+2^-15 for the code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Discriminator
+     - ``DATA_ENABLE = 1`` (dataless pilot)
+     - ``DATA_ENABLE = 0`` (pilot taps carry the data bits)
+   * - PLL, ``φ``
+     - ``φ4`` (four-quadrant arctangent)
+     - ``wrap_15(φ4)``, the Costas two-quadrant arctangent of -1/4 to 1/4
+       cycle
+   * - FLL, ``f``
+     - ``wrap_16(φ4 - p)``
+     - ``wrap_15(φ4 - p)``
+   * - DLL, ``D``
+     - Linear-mode quotient of ``M_E - M_L`` by ``M_E + M_L``
+     - As for ``DATA_ENABLE = 1``
+
+The FLL is the cross-dot discriminator of consecutive prompts, ``atan2(cross,
+dot)`` of the prompts of epochs ``e - 1`` and ``e``, formed as the difference
+of their phases. It is 0 when ``p`` is not valid. After every dump ``p = φ4``
+and ``p`` is valid. The DLL uses the early and late taps at the offsets that
+``CH_TAPS_EARLY`` and ``CH_TAPS_LATE`` program. With the usual negative
+early and positive late offsets, ``D`` is positive when the code phase leads
+the signal.
+
+6.5 Loop filters
+----------------
+
+The coefficients come from entry ``b`` of the bandwidth table (section 8.7).
+A coefficient word holds an unsigned mantissa ``μ`` in [15:0] and a shift
+``σ`` in [20:16], and its product with a signed 16-bit value ``x`` is
+
+``T(w, x) = floor((μ x + ρ) / 2^σ)``, with ``ρ = 2^(σ-1)`` for ``σ > 0`` and
+``ρ = 0`` for ``σ = 0``.
+
+A dump in tracking mode updates the carrier and code loops in the order
+below. Every sum is kept as ``wrap_48``.
+
+1. ``a = a + T(K3, φ) + T(F2, f)``
+2. ``v = v + a + T(K2, φ) + T(F1, f)``, with the new ``a``
+3. ``o = v + T(K1, φ)``
+4. carrier rate ``Rc = clamp(floor((o + 2^15) / 2^16), -2^31, 2^31 - 1)``
+5. ``c = c - T(D2, D)``
+6. ``u = c - T(D1, D) + A(Rc)``
+7. code rate ``Rk = clamp(floor((u + 2^15) / 2^16), 0, Rmax)``, where
+   ``Rmax`` is the sub-band's largest code rate (section 4.2)
+
+The carrier loop is thus a third-order PLL (``K1``, ``K2``, ``K3``) aided by
+a second-order FLL (``F1``, ``F2``), and the code loop a DLL of first order
+(``D1``) or second order (``D2`` non-zero) aided by the carrier rate times
+``CH_AIDING``. The sub-band of the dump is taken from its header.
+
+6.6 C/N0 estimate and lock detectors
+------------------------------------
+
+The C/N0 estimate is the moment (M2M4) estimate over windows of 32 dumps of
+the prompt magnitude. Each dump, in any mode, does the following.
+
+1. If ``wc = 0``, the window shift is ``g = max(0, bitlen(M_P) - 10)``.
+2. ``q = min(4095, floor((M_P + ρ) / 2^g))``, with ``ρ = 2^(g-1)`` for
+   ``g > 0`` and 0 otherwise.
+3. ``S2 = S2 + q^2``, ``S4 = S4 + q^4``, ``wc = wc + 1``.
+4. At ``wc = 32`` the window closes. ``Dm = 2 S2^2 - 32 S4``. If ``Dm <= 0``,
+   the estimate is 0. Otherwise ``r = floor(sqrt(Dm))`` and ``n = S2 - r``.
+   If ``n = 0`` the estimate is 255, and otherwise it is
+
+   ``clamp(floor((771 C + 2^15) / 2^16), 0, 255)``, with
+   ``C = L(r) - L(n) + F_band - L(N)``,
+
+   where ``N`` is the sample count of the closing dump and ``F_band`` is
+   6,217 for L1/E1, 5,961 for G1 and 6,473 for L5/E5a (256 log2 of the
+   sub-band rate). The C/N0 lock is then set when the estimate is at least
+   the ``CN0_LOCK`` threshold of entry ``b``, and cleared otherwise. The
+   bandwidth entry is switched as in section 6.7. Then ``wc``, ``S2`` and
+   ``S4`` return to 0.
+
+The logarithm ``L(x)`` of an integer ``x >= 1`` is ``256 t + LOG[f]``, where
+``t = bitlen(x) - 1`` and ``f`` is the six bits below the leading one
+(``floor(x * 2^6 / 2^t) - 64``). ``LOG[f] = round(256 log2(1 + f / 64))``,
+which runs 0, 6, 11, 17 and so on to 253 at ``f = 63``. The estimate is in
+dB-Hz, the constant 771 being ``2^16 10 log10(2) / 256`` rounded.
+
+The phase-lock detector filters the magnitude of the PLL discriminator:
+``m = m + floor((|φ| - m) / 16)``. The phase lock is set when
+``m < 64 PHASE_LOCK``, with the ``PHASE_LOCK`` threshold of entry ``b``, and
+cleared otherwise. It is updated by every dump, after the loop filters, and
+is the PHASE_LOCK flag of that dump.
+
+6.7 Bandwidth switching
+-----------------------
+
+Each entry of the bandwidth table carries a C/N0 band, from ``CN0_LOW`` to
+``CN0_HIGH``, and the entries to switch to below and above it. When a window
+closes with estimate ``C``, ``b`` becomes ``DOWN`` of entry ``b`` if
+``C < CN0_LOW``, or ``UP`` of entry ``b`` if ``C > CN0_HIGH``, and stays
+otherwise. At most one switch is made per window. Everything a dump computes
+uses the entry held before the dump, so the new entry applies from the next
+dump of the channel.
+Firmware gets hysteresis by making the bands of neighbouring entries overlap.
+
+6.8 Tong search
+---------------
+
+A dump in Tong mode with the detected mark clear, and with ``h`` not valid or
+its epoch at or after ``h`` (by the sign of the 32-bit difference), is
+counted. If ``M_P`` exceeds ``CH_TONG_THRESHOLD``, ``k`` increments
+(saturating at 255); otherwise ``k`` decrements if it is above 0. Then:
+
+* if ``k`` is at least the detection count, the cell is detected. The
+  update switches the mode to tracking at ``e + 2`` and the detected mark is
+  set, so later Tong dumps give empty updates,
+* otherwise if ``k = 0``, the cell is dismissed. The update slews by the
+  Tong step at ``e + 2``, ``k`` returns to the initial count, and ``h`` becomes
+  ``e + 2``, so dumps of epochs before the slew are not counted.
+
+6.9 Bump-jump
+-------------
+
+A dump in tracking mode with ``CH_BUMP`` non-zero, and with ``h`` not valid or
+its epoch at or after ``h``, runs the bump-jump monitor. ``be`` increments if
+``M_VE > M_P`` and otherwise decrements if above 0. ``bl`` does the same with
+``M_VL``. Both saturate at 255. If ``be`` then equals or exceeds ``CH_BUMP``,
+the update also slews by ``d_VE``. Otherwise if ``bl`` does, it slews by
+``d_VL``. After a slew ``be = bl = 0`` and ``h = e + 2``.
+
+6.10 Open and bypass modes
+--------------------------
+
+A dump in open or bypass mode runs the discriminators, the C/N0 estimator and
+the lock detectors and gives no update. Bypass is meant for external vector
+tracking, in which firmware sets the rates by CARRIER_RATE and CODE_RATE
+commands. These commands also set ``v`` and ``c`` (section 6.2), so a later
+switch to tracking continues from the rates firmware set.
+
+6.11 Updates
+------------
+
+The update of a dump in tracking or Tong mode names epoch ``e + 2`` and holds
+the fields in the following table. A dump in tracking mode always gives both
+rates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Tracking
+     - Tong
+   * - Carrier rate
+     - ``Rc``
+     - None
+   * - Code rate
+     - ``Rk``
+     - None
+   * - Slew
+     - ``d_VE`` or ``d_VL`` on a bump (section 6.9)
+     - The Tong step on a dismissal
+   * - Loop mode
+     - None
+     - Tracking on a detection
+
+Each field applies at the first sample of epoch ``e + 2`` as if a command of
+its type had named that epoch (sections 4.8 and 4.9), unless a command of the
+same type names ``e + 2``, in which case the command's value applies. The
+fields apply only when the mode in force at ``e + 2`` after its commands is
+tracking or Tong. The dump of an epoch that used a loop rate carries the LOOP
+flag. The result is the same however the engines and the loop are timed,
+because a channel with a loop update outstanding is not correlated past the
+boundary it applies to.
+
+6.12 Reset, stop and restart
+----------------------------
+
+A core reset clears the loop state, the ``CH_STATE`` loop fields and the
+records inside the loop engine. A channel's stop, for any reason, clears its
+lock flags (section 6.2), and its START sets its state up again, so nothing
+carries over from one run to the next. A timebase restart acts through the
+channel-stop records it causes. Overrun needs no other handling: the epoch in
+progress is not dumped, and the dumps before it were processed as usual.
 
 7 Rings and records
 ===================
@@ -1274,8 +1754,14 @@ Other bits are zero.
 7.6 Measurement records (kinds 4 to 7 and 11)
 ---------------------------------------------
 
-A TIC latch (kind 4) is written for every channel that latches. Its fields
-are given in the following table.
+The measurement ring carries the records of section 11 and the timebase
+record. Their order is given in section 11.4. Bits not named in the tables
+below are zero.
+
+A TIC latch (kind 4) is written for every channel that is pending on a TIC
+(section 11.2). It has the sub-band and channel in the header and the fields
+in the following table. The phase fields are those with which the channel
+correlates its TIC sample, as section 11.3 defines them.
 
 .. list-table::
    :header-rows: 1
@@ -1284,12 +1770,15 @@ are given in the following table.
      - Field
    * - [23:16]
      - TIC number, modulo 256
+   * - [24]
+     - NOT_LATCHED: the channel stopped before its TIC sample, and bits
+       [319:96] are zero
    * - [95:32]
-     - TIC receiver count ``T`` (a multiple of 8)
+     - TIC receiver count ``T``
    * - [127:96]
-     - Epoch number
+     - Epoch number ``e``
    * - [136:128]
-     - Period ``m``
+     - Period ``m`` (up to ``2M - 1`` in a lengthened epoch)
    * - [151:138]
      - Chip index ``j``
    * - [158:152]
@@ -1299,25 +1788,62 @@ are given in the following table.
    * - [223:192]
      - Carrier fraction ``theta``
    * - [255:224]
-     - Carrier whole cycles
+     - Carrier whole cycles, signed
    * - [287:256]
      - Code rate
    * - [319:288]
-     - Carrier rate
+     - Carrier rate, signed
 
-A TIC completion (kind 5) has the TIC number in [23:16], ``T`` in [95:32] and in
-[103:96] a flag that is 1 when some pending channel stopped before it latched.
-A channel that stops before latching writes a TIC latch record with bit 0 of
-[31:24] set and the phase fields zero ('not latched').
+The TIC completion (kind 5), the event tag (kind 6), the PPS record (kind 7)
+and the timebase record (kind 11) have the fields in the following table.
+Their sub-band and channel fields are zero.
 
-An event tag (kind 6) has the event number modulo 256 in [23:16] and the
-receiver count of the edge in [95:32]. A PPS record (kind 7) has the PPS number
-modulo 256 in [23:16], the receiver count of the edge in [95:32] and the
-quantization error in [127:96]. A timebase record (kind 11) has the restart
-count ``C0`` in [95:32] and the number of restarts modulo 256 in [23:16].
+.. list-table::
+   :header-rows: 1
 
-7.7 Acquisition records (kinds 8 and 9)
----------------------------------------
+   * - Kind
+     - Bits
+     - Field
+   * - 5
+     - [23:16]
+     - TIC number, modulo 256
+   * - 5
+     - [95:32]
+     - TIC receiver count ``T``
+   * - 5
+     - [96]
+     - A pending channel stopped before its TIC sample
+   * - 5
+     - [97]
+     - The TIC was aborted by a timebase restart
+   * - 5
+     - [111:104]
+     - Number of latch records of the TIC, including 'not latched' ones,
+       modulo 256
+   * - 6
+     - [23:16]
+     - Event number, modulo 256
+   * - 6
+     - [95:32]
+     - Receiver count of the event edge
+   * - 7
+     - [23:16]
+     - PPS edge number, modulo 256
+   * - 7
+     - [95:32]
+     - Receiver count ``c_k`` of the edge
+   * - 7
+     - [127:96]
+     - Quantization error ``q_k``
+   * - 11
+     - [23:16]
+     - Restarts since the core reset, modulo 256
+   * - 11
+     - [95:32]
+     - Restart count ``C0``
+
+7.7 Acquisition records (kinds 8, 9 and 12)
+-------------------------------------------
 
 A bin record (kind 8), written for each Doppler bin when
 ``ACQ_CTRL.BIN_RECORDS`` is set, and the summary record (kind 9) at the end of
@@ -1329,8 +1855,9 @@ a job have the fields in the following table.
    * - Bits
      - Field
    * - [23:16]
-     - Status: 0 done, 1 aborted by TIMEBASE, 2 aborted by firmware,
-       3 saturation occurred
+     - Status (section 10.7): 0 done, 1 aborted by TIMEBASE, 2 aborted by
+       firmware, 3 saturation occurred (section 10.5), 4 spectrum slot
+       refused (section 10.4), 6 bad setting
    * - [31:24]
      - Job number modulo 256
    * - [39:32]
@@ -1344,9 +1871,33 @@ a job have the fields in the following table.
    * - [159:128]
      - Noise floor
    * - [167:160]
-     - Common exponent of the three values
+     - Common exponent ``E_b`` of the three values, unsigned: each value
+       times 2^(E_b) is on the common power scale (section 10.5)
    * - [231:168]
      - Receiver count of the first snapshot sample
+
+Every job other than a search ends with a job record (kind 12), which has
+the fields in the following table. Other bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [5:4]
+     - Sub-band of a ring capture, else 0
+   * - [23:16]
+     - Status (section 10.7)
+   * - [31:24]
+     - Job number modulo 256
+   * - [34:32]
+     - Job code (section 10.1)
+   * - [80:64]
+     - Samples stored by a capture, sent by a snapshot-to-memory job
+       (without padding), or loaded by a snapshot-from-memory job by the
+       time it ended (16 per beat written), else 0
+   * - [231:168]
+     - Receiver count of the first snapshot sample after the job
 
 7.8 Snapshot data (ring 3)
 --------------------------
@@ -1497,7 +2048,8 @@ table at ``0x0240 + 0x40 b``.
      - ``MIT_NOTCH``
      - RW
      - 0x00000040
-     - [1:0] notch enables, [7:4] adaptation shift
+     - [1:0] ``NOTCH_ENABLE`` (bit ``j`` for notch ``j``), [7:4] ``SHIFT``
+       (frequency step ``2^SHIFT``, section 3.7)
    * - 0x08
      - ``MIT_SCALE``
      - RW
@@ -1532,7 +2084,8 @@ table at ``0x0240 + 0x40 b``.
      - ``MIT_NOTCH_FREQ``
      - RO
      - 0
-     - [15:0] notch 0, [31:16] notch 1
+     - [15:0] notch 0, [31:16] notch 1, ``NOTCH_FREQ`` of the latest window
+       (two's complement, units of 2^-16 cycle per sample)
 
 8.4 Scheduler and engines
 -------------------------
@@ -1636,14 +2189,53 @@ returns SLVERR. A channel counts as active from the acceptance of its START.
 
 ``BW_SELECT`` (0x0600, RW) selects entry [3:0] and word [6:4], and
 ``BW_DATA`` (0x0604, RW) reads or writes it, after which the word
-increments, wrapping within the entry. Each of the 16 entries has eight words of loop coefficients and
-C/N0 switching thresholds, whose format is given with the loop engine.
+increments, wrapping within the entry. The table resets to zero. Each of the
+16 entries has the eight words in the following table. Coefficients have
+their mantissa in [15:0] and their shift in [20:16] (section 6.5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [20:0], [31:24]
+     - ``K1``, PLL proportional. ``PHASE_LOCK`` threshold in 2^-10 cycle
+       (section 6.6)
+   * - 1
+     - [20:0]
+     - ``K2``, PLL into the frequency accumulator
+   * - 2
+     - [20:0]
+     - ``K3``, PLL into the frequency-rate accumulator
+   * - 3
+     - [20:0]
+     - ``F1``, FLL into the frequency accumulator
+   * - 4
+     - [20:0]
+     - ``F2``, FLL into the frequency-rate accumulator
+   * - 5
+     - [20:0]
+     - ``D1``, DLL proportional
+   * - 6
+     - [20:0]
+     - ``D2``, DLL into the code rate accumulator
+   * - 7
+     - [7:0], [15:8], [19:16], [23:20], [31:24]
+     - ``CN0_LOW``, ``CN0_HIGH`` (dB-Hz), ``DOWN``, ``UP`` (entries),
+       ``CN0_LOCK`` threshold (dB-Hz) (sections 6.6 and 6.7)
+
+Other bits are reserved. A write to an entry that a channel uses applies from
+one of the channel's next dumps, and which one is not specified.
 
 8.8 Acquisition
 ---------------
 
 The acquisition registers are listed in the following table. A write to
 any of them other than ``ACQ_CTRL`` while a job runs is ignored with OKAY.
+A write to ``ACQ_CTRL`` while a job runs can abort it, and its other fields
+are kept for the next job.
 
 .. list-table::
    :header-rows: 1
@@ -1657,25 +2249,28 @@ any of them other than ``ACQ_CTRL`` while a job runs is ignored with OKAY.
      - RW, W1S
      - [0] ``START`` (W1S), [1] ``ABORT`` (W1S), [2] ``BIN_RECORDS``,
        [6:4] job: 0 capture, 1 search, 2 spectrum build, 3 snapshot to
-       memory, 4 snapshot from memory, [9:8] source: 0 to 2 sub-band ring,
-       3 raw ADC, [10] raw path (0 L1/E1/G1 pair, 1 L5/E5a)
+       memory, 4 snapshot from memory, [9:8] ``SOURCE``: 0 to 2 sub-band
+       ring, 3 raw ADC, [10] ``RAW_PATH`` (0 L1/E1/G1 pair, 1 L5/E5a)
    * - 0x0704
      - ``ACQ_STATUS``
      - RO
-     - [0] busy, [15:8] job number
+     - [0] ``BUSY``, [15:8] job number, [23:16] ``RESULT``, the status of
+       the last finished job (section 10.7)
    * - 0x0708
      - ``ACQ_SIZE``
      - RW
-     - [3:0] log2 ``N`` (10 to log2 ``FFT_MAX_POINTS``), [11:8] noncoherent
-       blocks ``K`` (1 to 15), [21:16] Doppler bins (1 to 64)
+     - [3:0] ``LOG2_N`` (10 to log2 ``FFT_MAX_POINTS``), [11:8]
+       noncoherent blocks ``BLOCKS`` (1 to 15), [21:16] Doppler bins
+       ``BINS`` (1 to 63, 0 is an empty list)
    * - 0x070C
      - ``ACQ_MIXER``
      - RW
-     - Capture mixer frequency word, cycles per sample times 2^32
+     - Capture mixer frequency word, cycles per input sample times 2^32
    * - 0x0710
      - ``ACQ_DECIM``
      - RW
      - Decimator step, input samples per output sample times 2^16
+       (2^16 to 2^24 - 1), or 0 for a direct capture
    * - 0x0714
      - ``ACQ_LENGTH``
      - RW
@@ -1691,7 +2286,15 @@ any of them other than ``ACQ_CTRL`` while a job runs is ignored with OKAY.
    * - 0x0720, 0x0724
      - ``ACQ_ADDR_LO``, ``_HI``
      - RW
-     - Memory address of a snapshot load
+     - Memory address of a snapshot-from-memory job, bits [39:0]
+   * - 0x072C
+     - ``ACQ_CYCLES``
+     - RO
+     - Core cycles of the last finished job (section 10.1)
+   * - 0x0730, 0x0734
+     - ``ACQ_FIRST_LO``, ``_HI``
+     - RO
+     - Receiver count of the first snapshot sample (section 10.1)
    * - 0x0740
      - ``DOPPLER_INDEX``
      - RW
@@ -1710,7 +2313,8 @@ any of them other than ``ACQ_CTRL`` while a job runs is ignored with OKAY.
 8.9 Time
 --------
 
-The time registers are listed in the following table.
+The time registers are listed in the following table. Section 11 gives
+their effect.
 
 .. list-table::
    :header-rows: 1
@@ -1718,47 +2322,65 @@ The time registers are listed in the following table.
    * - Address
      - Name
      - Type
+     - Reset
      - Fields
    * - 0x0800
      - ``TIC_CTRL``
      - RW, W1S
-     - [0] periodic, [1] ``TIC_NOW`` (W1S)
+     - 0
+     - [0] ``PERIODIC``, [1] ``TIC_NOW`` (W1S)
    * - 0x0804
      - ``TIC_PERIOD``
      - RW
-     - Receiver counts between periodic TICs (rounded up to a multiple of 8)
+     - 0
+     - Receiver counts between periodic TICs
    * - 0x0808, 0x080C
      - ``TIC_NEXT_LO``, ``_HI``
      - RW
-     - Count of the next TIC. A write of ``_HI`` arms a one-shot TIC.
+     - 0
+     - Count ``A`` of the next TIC. A write of ``_HI`` arms it.
    * - 0x0810
      - ``TIC_STATUS``
-     - RO
-     - [1:0] pending TICs, [15:8] TIC number, [16] a TIC was refused
+     - RO, W1C
+     - 0
+     - [1:0] ``PENDING`` (TICs set and not completed), [2] ``ARMED``,
+       [15:8] ``NUMBER`` (newest TIC set), [16] ``REFUSED`` (W1C)
    * - 0x0820
      - ``EVENT_CTRL``
      - RW
-     - [0] enable
+     - 0
+     - [0] ``ENABLE``
+   * - 0x0828
+     - ``EVENT_STATUS``
+     - RO
+     - 0
+     - [15:0] events dropped, [31:16] PPS records dropped, both saturating
    * - 0x0830
      - ``PPS_CTRL``
      - RW
-     - [0] enable
+     - 0
+     - [0] ``ENABLE``
    * - 0x0834, 0x0838
      - ``PPS_PERIOD``, ``PPS_FRACTION``
      - RW
+     - 0
      - Period in whole receiver counts and in 2^-32 counts
    * - 0x083C
      - ``PPS_STEP``
      - WO
-     - Signed one-shot phase step in receiver counts
+     - 0
+     - Signed one-shot step in receiver counts
    * - 0x0840
      - ``PPS_WIDTH``
      - RW
+     - 0
      - Pulse width in receiver counts
    * - 0x0844, 0x0848
      - ``PPS_START_LO``, ``_HI``
      - RW
-     - Count of the first edge. A write of ``_HI`` arms it.
+     - 0
+     - Ideal time ``t_0`` of the first edge. A write of ``_HI`` arms the
+       generator.
 
 8.10 DMA
 --------
@@ -1915,71 +2537,1001 @@ A source that fires in the same cycle as a W1C of its bit stays set.
 10 Acquisition
 ==============
 
-The acquisition engine is not built yet. It captures into the snapshot RAM
-(``4 FFT_MAX_POINTS`` samples), either from a sub-band ring or from the raw
-ADC codes. A capture starts with the first block that completes after the
-start, and ``ACQ_LENGTH`` samples are taken.
+The acquisition engine captures samples into the snapshot RAM and searches
+them for satellites, one Doppler bin after another, by a streaming transform
+of two samples per cycle. The snapshot RAM holds ``4 FFT_MAX_POINTS``
+samples of 8 bits (65,536 in the default build). Firmware drives the engine
+by jobs, one at a time: a capture fills the snapshot from a sub-band ring or
+from the raw ADC codes, a search reads it, a spectrum build fills a slot of
+the spectrum cache, and two transfer jobs copy the snapshot to the snapshot
+ring or load it from memory.
 
-A search job passes the capture through the mixer at ``ACQ_MIXER`` and the
-decimator at ``ACQ_DECIM``, then for each Doppler bin of the list (entries 0
-to bins minus 1) and each of the ``K`` blocks of ``N`` decimated samples,
-it mixes by the Doppler word, transforms, multiplies by the conjugate of the
-cached spectrum in slot ``ACQ_CACHE``, transforms back and adds the squared
-magnitudes. It writes a bin record per bin if enabled and a summary record,
-sets ``ACQ_DONE`` and clears busy. The peak is the largest cell, the second
-peak is the largest cell more than ``ACQ_WINDOW`` cells from it (circularly),
-and the noise floor is the mean of the other cells. A 41-bin, 16,384-point
-search of four blocks sustains at least 1.8 samples per cycle. The
-fixed-point arithmetic of the transform and block floating point will be
-specified with the unit.
+A 41-bin, 16,384-point search of four blocks sustains at least 1.8 samples
+per cycle, counted as in section 10.1.
 
-A TIMEBASE restart aborts a job with status 1 and ``ABORT`` with status 2.
-Both write the summary record.
+10.1 Jobs and capture
+---------------------
+
+**Jobs.** A job starts when ``ACQ_CTRL`` is written with ``START`` set while
+``ACQ_STATUS.BUSY`` is clear. The job takes its settings from the ``ACQ_*``
+registers and the Doppler list as they stand at the start. Writes to them
+during the job are ignored (section 8.8), except to ``ACQ_CTRL``, whose new
+value applies to the next job only. The job types are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Code
+     - Reads
+     - Writes
+     - Final record
+   * - Capture
+     - 0
+     - A sub-band ring or the raw ADC codes
+     - Snapshot samples 0 to ``ACQ_LENGTH`` - 1
+     - Job record (kind 12)
+   * - Search
+     - 1
+     - Snapshot, Doppler list, one cache slot
+     - Bin records, if ``BIN_RECORDS`` is set
+     - Summary record (kind 9)
+   * - Spectrum build
+     - 2
+     - ``ACQ_CODE``, code memory
+     - Cache slot ``ACQ_CACHE``
+     - Job record
+   * - Snapshot to memory
+     - 3
+     - Snapshot samples 0 to ``ACQ_LENGTH`` - 1
+     - Snapshot ring (ring 3)
+     - Job record
+   * - Snapshot from memory
+     - 4
+     - Memory from ``ACQ_ADDR``
+     - Snapshot samples from 0
+     - Job record
+
+At the start, ``BUSY`` is set and the job number in ``ACQ_STATUS``
+increments (modulo 256, so the first job after a core reset is number 1).
+Every job ends with exactly one final record in the acquisition ring, and a
+search writes its bin records before it. When the ring writer has accepted
+the final record, ``BUSY`` clears, ``ACQ_STATUS.RESULT`` takes the job's
+status (section 10.7), ``ACQ_CYCLES`` takes the job's length in core cycles,
+and ``INT_STATUS.ACQ_DONE`` is raised. A read of these registers after
+``ACQ_DONE`` is seen returns the finished job's values. The record itself is
+in memory once the ring's write pointer has passed it (section 7.1).
+
+``ACQ_CYCLES`` counts the core cycles from the first cycle with ``BUSY`` set
+to the cycle in which the final record is accepted, both included, and
+saturates at 2^32 - 1. The throughput of a search is ``B K N /
+ACQ_CYCLES`` samples per cycle, with ``B`` the number of bins. For 41 bins,
+``N`` = 16,384 and ``K`` = 4 it must be at least 1.8, with the acquisition
+ring able to take every record.
+
+**Capture.** A capture takes samples from the source in
+``ACQ_CTRL.SOURCE``: sub-band ring 0 (L1/E1), 1 (G1) or 2 (L5/E5a), or 3 for
+the raw ADC codes, where ``RAW_PATH`` selects the L1/E1/G1 pair (0) or the
+L5/E5a converter (1). Input samples are numbered ``m`` = 0, 1, 2 and so on
+from the first sample of the capture. The capture is one of two kinds:
+
+* Direct, when ``ACQ_DECIM`` is zero. Input sample ``m`` is stored unchanged
+  as snapshot sample ``m``, in the 8-bit formats of section 7.8.
+* Decimating, when ``ACQ_DECIM`` is not zero. The input samples pass through
+  the mixer and decimator of section 10.2, and output ``j`` is stored as
+  snapshot sample ``j``, with I in bits [3:0] and Q in bits [7:4], both
+  two's complement.
+
+The capture ends when ``ACQ_LENGTH`` snapshot samples have been stored. If
+the last snapshot word of eight samples is not full, its remaining samples
+are stored as zero.
+
+A ring capture starts with the first block of its sub-band that completes
+after the start (section 3.8). Its first input sample is sample ``1024 k``
+of that block ``k``, and it reads whole blocks in order, each after it has
+completed, through the acquisition read port. The port is served ahead of
+engine 0, and the capture reads at most one word every eight core cycles.
+After the last word of each block the capture checks, by the rule of
+section 3.8, that no word of the block was overwritten while it was read.
+A block that fails the check means that the capture fell behind its ring.
+The capture then ends with the status OVERRUN, and its record counts only
+the snapshot samples that were complete before the first sample of the
+failing block was taken.
+
+A raw capture starts with the first raw sample that the core side receives
+after the start, and takes every later sample. Raw samples arrive at the
+ADC rate, one every seven core cycles at 81.84 MHz. Both kinds of capture
+wait for samples while the timebase is closed.
+
+**First count.** The receiver count of input sample 0 is the first count of
+the snapshot. It is ``1024 k D_b`` for a ring capture (``D_b`` as in
+section 3.6) and the count of the first sample for a raw capture. The
+job record, every later bin and summary record and ``ACQ_FIRST_LO`` and
+``_HI`` report it until another capture or a snapshot-from-memory job,
+which sets it to zero, replaces the snapshot. Decimated snapshot sample
+``j`` is formed from the input samples from ``ceil(j D / 2^16)`` on, where
+``D`` is ``ACQ_DECIM``. A code phase ``p`` found by a search is therefore at
+receiver count ``first + ceil(p D / 2^16) D_b`` (``D_b`` = 1 for a raw
+capture), from which firmware computes a channel's start.
+
+**Search.** A search reads ``K`` blocks of ``N`` samples, block ``k``
+being snapshot samples ``kN`` to ``kN + N - 1``. Each snapshot byte is read
+as a sample with I in bits [3:0] and Q in bits [7:4], both two's complement,
+so a search needs a decimating capture, a ring capture or a snapshot from
+memory, not a direct raw capture. The engine streams frames of ``N``
+samples, two samples per cycle with no gap between frames, into the search
+path of sections 10.3 to 10.5, in the following order:
+
+#. the training frame, which is block 0 under Doppler entry 0 and whose
+   result is discarded,
+#. for each Doppler entry ``d`` from 0 to ``ACQ_SIZE.BINS`` - 1, blocks 0
+   to ``K`` - 1 under entry ``d``.
+
+When ``BIN_RECORDS`` is set, the bin record of entry ``d`` is written after
+its last block has been accumulated, so bin records are in list order, and
+the summary record follows the last of them. The search reads one snapshot
+word of eight samples every four cycles.
+
+**Spectrum build.** A spectrum build streams two frames of ``N`` samples of
+the acquisition replica through the forward transform, the first to find
+the exponent and the second to store the spectrum in slot ``ACQ_CACHE``
+(section 10.4). Its job record follows the store.
+
+10.2 Mixer and decimator
+------------------------
+
+A decimating capture mixes every input sample to zero frequency by
+``ACQ_MIXER`` and sums the mixed samples in intervals of ``ACQ_DECIM / 2^16``
+input samples, so that exactly ``N`` outputs span the coherent interval. For
+example, 1 ms of L1/E1 (20,460 samples) spans 16,384 outputs with
+``ACQ_DECIM`` = 81,840, and 1 ms of G1 spans 8,192 outputs with the same
+value. The software-set mixer also moves a G1 frequency channel to zero. The
+arithmetic below is exact.
+
+**Input levels.** Input sample ``m`` has the levels ``x_i`` and ``x_q``:
+
+* ring source: the 4-bit two's complement components ``i`` and ``q``,
+* raw L1/E1/G1 pair: ``x_i = 2 adc_l1_i - 15`` and ``x_q = 2 adc_l1_q - 15``,
+* raw L5/E5a: ``x_i = 2 adc_l5 - 15`` and ``x_q = 0``.
+
+**Mixer.** The mixer phase of input sample ``m`` is
+``phi = m F mod 2^32``, where ``F`` is ``ACQ_MIXER``, so the phase is zero
+at the first sample of every capture. The top six bits ``k = phi[31:26]``
+select ``cos_k`` and ``sin_k`` as in section 3.6 (``round(127 cos(2 pi k /
+64))`` and ``round(127 sin(2 pi k / 64))``), and the mixed sample is
+
+* ``u_i = x_i cos_k + x_q sin_k``,
+* ``u_q = x_q cos_k - x_i sin_k``.
+
+This moves a tone at ``F / 2^32`` cycles per input sample to zero.
+
+**Decimator.** Input sample ``m`` belongs to output
+``j = floor(m 2^16 / D)``, where ``D`` is ``ACQ_DECIM`` (from 2^16 to
+2^24 - 1). Each output sums the mixed samples that belong to it:
+
+``S_j = sum of (u_i, u_q) over every m with floor(m 2^16 / D) = j``.
+
+An output holds between ``floor(D / 2^16)`` and ``ceil(D / 2^16)`` input
+samples, and is complete with its last one.
+
+**Requantizer.** With ``h`` the position of the highest set bit of ``D``
+(16 to 23), and ``r`` equal to 1 for a raw source and 0 for a ring source,
+the shift is ``s = 7 + floor((h - 16) / 2) + r`` (7 to 12). Each component
+of ``S_j`` becomes
+
+``y = sat7((S + 2^(s-1)) >> s)``
+
+where ``>>`` is an arithmetic shift (floor) and ``sat7`` limits to -7 to +7.
+With ``ACQ_MIXER`` zero and ``ACQ_DECIM`` = 2^16, a ring capture therefore
+stores every ring sample unchanged.
+
+10.3 Transform and block floating point
+---------------------------------------
+
+The search path has two transforms, the forward transform
+(``kg_acq_fft_forward``) and the inverse transform (``kg_acq_fft_inverse``).
+Each is a streaming pipeline that takes and gives two complex points per
+cycle, runs ``N`` from 1,024 to ``FFT_MAX_POINTS`` points, and takes frames
+back to back without a gap.
+
+**Frames and point order.** Every port of a transform carries frames on the
+frame stream ``kg_if_acq_frame``, whose signals are listed in the following
+table. A frame of ``N`` points takes ``N / 2`` consecutive cycles with
+``valid`` set, and cycle ``t`` of the frame (``t`` from 0 to ``N / 2 - 1``)
+carries two points of the frame's point order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A cycle of a frame
+   * - ``first``, ``last``
+     - 1
+     - Cycle 0 and cycle ``N / 2 - 1`` of the frame
+   * - ``sample[0]``, ``sample[1]``
+     - 2 x 2 x 16
+     - Positions ``2t`` and ``2t + 1`` of the point order, each with I in
+       bits [15:0] and Q in bits [31:16], two's complement
+   * - ``size_log2``
+     - 4
+     - log2 ``N``, from 10 to log2 ``FFT_MAX_POINTS``
+   * - ``exponent``
+     - 8
+     - Frame exponent ``e``, unsigned: a point ``x`` stands for the value
+       ``x 2^e``
+   * - ``train``
+     - 1
+     - Training frame
+   * - ``tag``
+     - 8
+     - Carried unchanged from the input to the output of a transform
+   * - ``saturated``
+     - 1
+     - Read with ``last``: a value of the frame saturated in this transform
+       or before it
+
+Every signal other than ``saturated`` holds its value for the whole frame.
+There is no backpressure, so a consumer takes every cycle with ``valid``
+set.
+
+The point order at each port is given in the following table. In the
+bit-reversed order, position ``q`` holds point ``r(q)``, where ``r``
+reverses the ``log2 N`` bits of ``q``. Cycle ``t`` of a bit-reversed frame
+therefore carries points ``k`` and ``k + N / 2`` with ``k = r'(t)``, where
+``r'`` reverses the ``log2 N - 1`` bits of ``t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Order
+     - ``sample[0]`` in cycle ``t``
+     - ``sample[1]`` in cycle ``t``
+   * - Forward input
+     - Natural
+     - ``x(2t)``
+     - ``x(2t + 1)``
+   * - Forward output
+     - Bit-reversed
+     - ``X(k)``
+     - ``X(k + N / 2)``
+   * - Inverse input
+     - Bit-reversed
+     - ``Y(k)``
+     - ``Y(k + N / 2)``
+   * - Inverse output
+     - Natural
+     - ``y(2t)``
+     - ``y(2t + 1)``
+
+For ``N`` = 1,024, for example, cycle 1 of the forward output carries
+``X(256)`` and ``X(768)``, and cycle 2 carries ``X(128)`` and ``X(640)``.
+
+**Ports.** Each transform has the ports in the following table and the
+build parameter ``FFT_MAX_POINTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - In
+     - Core clock and its synchronous active-low reset
+   * - ``clear``
+     - In
+     - Discards every frame in the transform, a frame that starts in the same
+       cycle and the rest of a frame that it cuts
+   * - ``in``
+     - In
+     - Frame stream, ``sink`` modport
+   * - ``out``
+     - Out
+     - Frame stream, ``source`` modport
+   * - ``idle``
+     - Out
+     - No frame is in the transform
+
+A frame leaves a fixed number of cycles after it enters. The number depends
+only on ``N`` and the build, and is at most ``N / 2 + 160``. Frames leave in
+the order they entered, and a frame that enters while ``rst_n`` is low or
+with ``clear`` is dropped. A frame of another size than the one before it
+may enter only while ``idle`` is set. The first frame after a reset, after a
+``clear`` and after a change of size must be a training frame. The engine
+marks the first frame of every search and of every spectrum build as a
+training frame.
+
+**Arithmetic.** Every point is a complex value with 16-bit two's complement
+components. Operations are exact on integers, and a value leaves each step
+through ``sat``, which limits each component to -32,767 to +32,767 and
+records a saturation when it changes a value. Note that -32,768 never leaves
+a step, so the rotations below are always exact. The steps are the
+following.
+
+* Shift by ``s`` (0, 1 or 2): ``v' = sat(v)`` for ``s`` = 0, and
+  ``v' = sat((v + 2^(s-1) - 1 + b_s) >> s)`` for ``s`` > 0, where ``b_s``
+  is bit ``s`` of ``v`` and ``>>`` is an arithmetic shift (floor). This is
+  rounding to nearest with ties to even, for each component.
+* Butterfly of the point ``A`` at a position and the point ``B`` at a later
+  position of the same lane: ``A' = sat(A + B)`` and ``B' = sat(A - B)``.
+* Rotation by ``-j`` (forward): ``(i, q)`` becomes ``(q, -i)``. Rotation by
+  ``+j`` (inverse): ``(i, q)`` becomes ``(-q, i)``.
+* Twiddle ``m`` (0 to 16,383), with ``C = C(m)`` and ``S = S(m)``:
+
+  * forward: ``i' = sat((i C + q S + 2^13) >> 14)`` and
+    ``q' = sat((q C - i S + 2^13) >> 14)``,
+  * inverse: ``i' = sat((i C - q S + 2^13) >> 14)`` and
+    ``q' = sat((q C + i S + 2^13) >> 14)``.
+
+The twiddle table has the entries ``C(m) = round(16384 cos(2 pi m /
+16384))`` and ``S(m) = round(16384 sin(2 pi m / 16384))``, rounded to the
+nearest integer (no entry is a tie), so ``C(0) = 16384`` and twiddle 0
+leaves a point unchanged. It is the same in every build.
+
+**Lanes.** Let ``L = log2 N``, ``M = L - 1`` and ``H = N / 2``. Inside a
+transform, the points travel in two lanes of ``H`` positions, and position
+``p`` is cycle ``p`` of the frame. Each lane is an ``H``-point radix-2^2
+transform built from radix-2 stages numbered ``d`` = 0 to ``M - 1``. Stage
+``d`` takes a butterfly on each pair of positions ``p`` and ``p + 2^d`` with
+bit ``d`` of ``p`` clear. The stages form the pairs ``g`` = 0 to
+``K - 1``, with ``K = floor(L / 2)``. Pair ``g`` holds stages ``2g + 1``
+and ``2g``, except that pair ``K - 1`` holds only stage ``2g`` when ``L``
+is even. In pair ``g``, with ``n = p mod 2^(2g)``, ``h1`` bit ``2g + 1``
+and ``h0`` bit ``2g`` of ``p``:
+
+* position ``p`` is rotated when ``h1`` and ``h0`` are both set,
+* the twiddle of position ``p`` is ``m = n (h1 + 2 h0) 2^(12 - 2g)``, for
+  ``g`` from 1 up. Pair 0 has no twiddle.
+
+A lane is scaled once per pair, so a transform has ``K + 1`` scaling
+stages, numbered ``j`` from 0 in the order the points pass them. Scaling
+stage ``j`` shifts every point of both lanes by the frame's shift ``s_j``
+before the other steps of its pair or cross stage. The transforms of ``L``
+= 10 and 11 have 6 scaling stages, 12 and 13 have 7, and 14 has 8.
+
+**Forward transform.** The forward transform is a decimation in frequency.
+Lane 0 takes ``a(p) = x(2p)`` and lane 1 takes ``b(p) = x(2p + 1)``. Then
+the following steps are applied in order:
+
+#. For each pair ``g`` from ``K - 1`` down to 0 (scaling stage
+   ``K - 1 - g``), in each lane: the shift, stage ``2g + 1`` if the pair
+   has it, the rotation by ``-j``, stage ``2g``, and the twiddles.
+#. The cross stage (scaling stage ``K``): the shift of both lanes, then the
+   twiddle ``m = r'(p) 2^(14 - L)`` on lane 1, and a butterfly across the
+   lanes, ``X(k) = sat(a(p) + b(p))`` and ``X(k + H) = sat(a(p) - b(p))``
+   with ``k = r'(p)``.
+
+The output is ``X(k)``, the discrete Fourier transform ``sum of x(n)
+exp(-2 pi j n k / N)`` divided by ``2^(e_out - e_in)``, where ``e_in`` and
+``e_out`` are the input and output frame exponents.
+
+**Inverse transform.** The inverse transform is a decimation in time and
+mirrors the forward transform. With ``k = r'(p)``, the following steps are
+applied in order:
+
+#. The cross stage (scaling stage 0): the shift of ``Y(k)`` and
+   ``Y(k + H)``, then ``a(p) = sat(Y(k) + Y(k + H))`` and
+   ``b(p) = sat(Y(k) - Y(k + H))``, then the inverse twiddle
+   ``m = r'(p) 2^(14 - L)`` on ``b``.
+#. For each pair ``g`` from 0 up to ``K - 1`` (scaling stage ``g + 1``), in
+   each lane: the shift, the inverse twiddles, stage ``2g``, the rotation by
+   ``+j``, and stage ``2g + 1`` if the pair has it.
+
+The output is ``y(2p) = a(p)`` and ``y(2p + 1) = b(p)``, the sum ``sum of
+Y(k) exp(2 pi j n k / N)`` without the factor ``1 / N``, divided by
+``2^(e_out - e_in)``.
+
+**Block floating point.** The shift of each scaling stage is chosen per
+frame from the frame before it at the same stage. For frame ``f`` at
+scaling stage ``j``:
+
+* ``E_j`` is the exponent of the frame on entering the stage: its input
+  exponent plus the shifts of stages 0 to ``j - 1``,
+* the level ``b_j`` is the bit length of the largest of ``v`` (for
+  ``v >= 0``) and ``-v - 1`` (for ``v < 0``) over both components of every
+  point that enters the stage, before the shift (0 to 15, 0 for a frame of
+  zeros),
+* ``lambda_j = b_j + E_j`` is the level on the common scale.
+
+A training frame takes ``s_j = 2`` at every stage. Any other frame ``f``
+takes
+
+``s_j = min(2, max(0, lambda_j(f - 1) - E_j(f) - 13))``
+
+where ``f - 1`` is the frame that entered the transform just before it.
+The rule aims at a level of 13 bits after the shift, which leaves room for
+the growth by up to a factor of 4 in the two radix-2 stages of a pair. A
+frame's levels are recorded whether it is a training frame or not. The
+output exponent is ``e_out = e_in + s_0 + ... + s_K``, and it must stay
+below 256.
+
+**Saturation.** When ``sat`` changes a value of a frame anywhere in the
+transform, the frame leaves with ``saturated`` set on its last cycle. The
+flag of the input is passed on as well. The values of such a frame are
+limited, not wrapped.
+
+**Error bound.** For a frame whose ``saturated`` flag is clear, the output
+differs from the exact transform of its input, scaled by
+``2^(e_in - e_out)`` as above, by an error ``err(k)`` that is bounded in
+units of the output's least significant bit. The rounding steps of the frame
+are the shift of every scaling stage with ``s_j > 0`` and every twiddle
+step. A point passes ``T = K`` twiddle steps. For a rounding step ``p``, let
+``R_p`` be the number of radix-2 stages that follow it, the cross stage
+included, and ``S_p`` the sum of the shifts of the scaling stages after the
+one that holds it. With ``sigma`` the root mean square of the exact scaled
+output over the frame:
+
+* root mean square of ``|err(k)|`` over the frame, at most
+  ``B_rms = sum over p of 0.75 x 2^(R_p / 2 - S_p) + 2^(-14) T sigma``,
+* largest ``|err(k)|``, at most ``B_max = sum over p of 0.75 x 2^(R_p -
+  S_p) + sum over the twiddle steps t of 2^(R_t - S_t + 1)``.
+
+The first bound follows from the energy gain ``2^R`` of ``R`` radix-2
+stages, and the second from the ``2^R`` points that each output sums. The
+unit test of the transforms checks both against NumPy's FFT.
+
+10.4 Doppler bins and code spectra
+----------------------------------
+
+A search takes the Doppler bins in list order, entries 0 to ``bins - 1``
+of the Doppler list (``DOPPLER_INDEX`` and ``DOPPLER_DATA``). Each entry is
+a signed frequency word ``f_b``, in cycles per decimated sample times 2^32.
+For every one of the ``K`` blocks of a bin, the ``N`` decimated samples of
+the block pass through the Doppler mixer and the forward transform, are
+multiplied by the conjugate of the code spectrum in slot ``ACQ_CACHE``, and
+pass through the inverse transform to the accumulator (section 10.5). The
+arithmetic of this section is exact.
+
+**Doppler mixer.** The mixer phase of sample ``n`` of a block (``n`` from 0
+to ``N - 1``) is ``theta = n * f_b mod 2^32``, so the phase starts at 0 in
+every block. The top six bits ``k = theta[31:26]`` select ``cos_k`` and
+``sin_k`` from the table of the front-end mixer (section 3.6). With the
+decimated sample ``s = s_i + j s_q`` (section 10.2), the mixer output is
+
+* ``w_i = s_i cos_k + s_q sin_k`` and
+* ``w_q = s_q cos_k - s_i sin_k``,
+
+which are 12-bit signed values. They enter the forward transform, sign
+extended to its input width, with frame exponent 0. A positive ``f_b``
+removes a carrier of ``+f_b``.
+
+**Product with the code spectrum.** The forward transform gives the point
+``X = X_i + j X_q`` with frame exponent ``e_f`` (section 10.3). The cached
+point ``C = C_i + j C_q`` of the same frequency, with the slot's exponent
+``e_c``, multiplies it as
+
+* ``Y_i = (X_i C_i + X_q C_q + 128) >> 8`` and
+* ``Y_q = (X_q C_i - X_i C_q + 128) >> 8``,
+
+where ``>>`` is an arithmetic shift (floor). Because a cached component
+lies in -127 to +127, ``Y`` always fits the width of ``X`` and never
+saturates. The product frame enters the inverse transform with exponent
+``e_f + e_c + 8``.
+
+**Cache and slots.** The spectrum cache holds ``2 FFT_MAX_POINTS`` points
+(32,768 in the default build) of 8-bit I and Q. Slot ``s`` of size ``N``
+holds the points ``s N`` to ``(s + 1) N - 1``, so slots 0 and 1 exist at
+16,384 points and slots 0 to 15 at 2,048 points in the default build. A
+slot with ``(s + 1) N`` above ``2 FFT_MAX_POINTS`` does not exist. For each
+slot number the cache keeps a valid bit, the size ``N`` it was built for and
+the exponent ``e_c``. A core reset clears every valid bit. A spectrum build of
+slot ``s`` clears, when it starts, the valid bit of every slot whose points
+overlap the points it writes (slot ``s`` itself included). It sets the valid
+bit of slot ``s``, with its size and exponent, when the second frame has
+been stored. A build that is aborted therefore leaves the slot invalid.
+
+A search or a spectrum build whose slot does not exist, and a search whose
+slot is not valid or was built for another ``N``, is not run. The job ends
+at once with status 4 (slot refused) in its final record (section 10.1). A
+refused search writes no bin record, and every value field of its summary
+record is zero. A refused build changes no valid bit.
+
+**Replica of a spectrum build.** A spectrum build makes an ``N``-sample
+replica from the code in ``ACQ_CODE[0..7]``, which hold channel words 0, 1,
+4, 5, 6, 7, 12 and 2 (section 4.2). The build uses the pilot component only:
+its source, LFSRs or memory base, the length ``L``, the periods ``M`` and
+the modulation. Word 2 (``ACQ_CODE[7]``) is not used, so the replica carries
+no secondary code, and the data fields of word 0 are ignored. The replica
+spans exactly ``M L`` chips, so the code phase of sample ``n`` is
+``u = n M L / N`` chips. Its chip index is ``j = floor(u) mod L`` and its
+32-bit fraction is ``g = (n M L mod N) * 2^32 / N``. The replica value is
+the code value of chip ``j`` (section 4.3, secondary index 0) times 1 for
+BPSK, ``sc1`` for BOC(1,1) and ``3 sc1 - sc6`` for CBOC(6,1,1/11), with
+``sc1`` and ``sc6`` formed from ``g`` as for a pilot tap (section 4.5). The
+replica value is the I component of the transform input and Q is 0. ``M L``
+must not exceed ``N / 2``, and a build with a larger product, or with
+``MODULATION`` 3, is refused with status 4 as well.
+
+**Spectrum build.** The replica is sent through the forward transform
+twice. The first frame, with exponent ``e_1``, gives the largest component
+magnitude ``A = max(|X_i|, |X_q|)`` over all points. With ``b`` the bit
+length of ``A`` (0 when ``A = 0``), the slot exponent is
+``e_c = e_1 + max(b - 7, 0)``. The second frame, with exponent ``e_2``, is
+stored with the shift ``q = e_c - e_2``:
+
+* ``C = clamp((X + 2^(q-1)) >> q)`` for ``q > 0``,
+* ``C = clamp(X * 2^(-q))`` for ``q <= 0``,
+
+for each of ``X_i`` and ``X_q``, where ``clamp`` limits to -127 to +127.
+Each point is stored in the order the forward transform gives it, which is
+the order in which a search reads it back.
+
+10.5 Accumulation and peaks
+---------------------------
+
+The accumulator holds one 32-bit cell per code phase for the bin in
+progress. Cell ``c`` (``c`` from 0 to ``N - 1``) is output ``c`` of the
+inverse transform, the correlation of the block with the replica delayed by
+``c`` decimated samples, so a code whose chip 0 falls on sample ``c`` of
+the block peaks in cell ``c``. The arithmetic of this section is exact.
+
+**Power.** With the inverse transform output ``y = y_i + j y_q`` of cell
+``c`` and its frame exponent ``e_o`` (section 10.3), the power of block
+``k`` is ``p_k(c) = y_i^2 + y_q^2``, an unsigned 32-bit value, and its
+exponent is ``E_k = 2 e_o``. The value ``p_k(c) * 2^(E_k)`` is the power on
+a common scale for every block and bin of a job.
+
+**Accumulation.** The cells of a bin and their common exponent ``E`` start
+from the first block, ``A(c) = p_0(c)`` and ``E = E_0``. Each later block
+``k`` aligns the cells and the new powers to the larger exponent
+``E' = max(E, E_k)``:
+
+``A(c) = sat32((A(c) >> (E' - E)) + (p_k(c) >> (E' - E_k)))``
+
+and then ``E`` becomes ``E'``. The shifts are logical (floor), a shift of 32
+or more gives 0, and ``sat32`` limits to 2^32 - 1. The bin is marked
+saturated when ``sat32`` limits a cell in any block of the bin, or when any
+forward or inverse frame of the bin carries the transform's saturation flag
+(section 10.3). After the last block, the cells ``A(c)`` and the exponent
+``E_b = E`` are the result of bin ``b``.
+
+**Peaks and noise floor.** With ``W = ACQ_WINDOW``, the values of a bin are
+formed as follows.
+
+* Peak ``P``: the largest cell. Its code phase ``c_p`` is the lowest ``c``
+  with ``A(c) = P``.
+* Distance of a cell from the peak, circularly:
+  ``d(c) = min((c - c_p) mod N, (c_p - c) mod N)``.
+* Second peak ``S``: the largest ``A(c)`` with ``d(c) > W``, or 0 when no
+  cell is that far (``W >= N / 2``).
+* Noise floor ``F``: every cell with ``d(c) > W`` counts once, and every
+  cell with ``d(c) <= W`` is replaced by the cell half a block away,
+  ``A((c + N/2) mod N)``. With ``T`` the sum of the ``N`` terms,
+  ``F = min(floor(T / N), 2^32 - 1)``.
+
+The replacement keeps the count at ``N``, so the mean needs only a shift.
+Note that a window of ``N / 4`` or more lets cells near the peak replace
+other cells near it, which raises the floor.
+
+**Best bin.** The best bin of a job is the one with the largest
+``P * 2^(E_b)``. Of bins with equal values, the one with the lowest Doppler
+index is taken.
+
+**Records.** With ``ACQ_CTRL.BIN_RECORDS`` set, the job writes one bin
+record per bin in bin order, with the bin's Doppler index, ``c_p``, ``P``,
+``S``, ``F`` and ``E_b``, and status 3 when the bin was marked saturated,
+else 0. The summary record follows the last bin record. It holds the Doppler
+index, ``c_p``, ``P``, ``S``, ``F`` and ``E_b`` of the best bin, with status
+3 when any bin of the job was marked saturated, else 0. An abort (section
+10.7) and a refused slot (section 10.4) set their own statuses instead.
+
+10.6 Snapshot transfers
+-----------------------
+
+A snapshot-to-memory job writes snapshot samples 0 to ``L`` - 1, where
+``L`` is ``ACQ_LENGTH``, to the snapshot ring in records of 256 samples
+(section 7.8). Record ``r`` holds samples ``256 r`` to ``256 r + 255``, and
+its beat ``t`` holds samples ``256 r + 16 t`` to ``256 r + 16 t + 15``. The
+last record is padded with zero samples. When the snapshot ring is full the
+job waits (section 7.1). The job record is written to the acquisition ring
+after the snapshot ring writer has accepted the last snapshot record.
+
+A snapshot-from-memory job loads ``ceil(L / 16)`` beats of 16 bytes from
+memory at ``ACQ_ADDR`` (bits [3:0] are ignored) with the load engine of
+section 8.10, which reads under ID 1. Beat ``t`` holds snapshot samples
+``16 t`` to ``16 t + 15``, sample ``p`` in bits ``[8p + 7 : 8p]``, which is
+the layout of a snapshot record, so a snapshot written to memory loads back
+unchanged. Whole beats are written, so the samples from ``L`` to the next
+multiple of 16 are loaded too. The job's load shows in ``LOAD_STATUS`` as a
+firmware load does. If a load is running when the job starts, the job waits
+for it to finish before it starts its own. A read error ends the load as in
+section 8.10 (``LOAD_STATUS.ERROR`` and ``INT_STATUS.LOAD_ERROR`` are set)
+and ends the job with the status LOAD_ERROR, and the beats before the
+failing one stay written. The job sets the first count of the snapshot to
+zero.
+
+Firmware can also load the snapshot RAM directly, at any time, with
+``LOAD_CTRL`` target 1 (section 8.10). Beat ``t`` of such a load holds
+snapshot samples ``16 (LOAD_TARGET + t)`` to ``16 (LOAD_TARGET + t) + 15``,
+and beats past the end of the snapshot RAM are discarded. A direct load
+leaves the first count unchanged. It uses the snapshot RAM in the cycles
+that a running job leaves free, which are at least three cycles in four, so
+a job never holds it back for long. Section 12 gives the outcome when a
+load meets a job on the same samples.
+
+10.7 Abort, restart and errors
+------------------------------
+
+Every job ends with a status, which its final record carries in bits
+[23:16] and ``ACQ_STATUS.RESULT`` holds afterwards. The statuses are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - DONE
+     - The job finished
+   * - 1
+     - TIMEBASE
+     - A timebase restart ended the job
+   * - 2
+     - ABORTED
+     - ``ACQ_CTRL.ABORT`` ended the job
+   * - 3
+     - SATURATED
+     - A search or spectrum build finished, but a value saturated
+       (sections 10.3 and 10.5)
+   * - 4
+     - SLOT_REFUSED
+     - The cache slot does not exist, or a search's slot holds no spectrum
+       of ``N`` points, or a build's code is too long (section 10.4)
+   * - 5
+     - OVERRUN
+     - A ring capture fell behind its ring
+   * - 6
+     - BAD_SETTING
+     - A setting was out of range, and nothing was done
+   * - 7
+     - LOAD_ERROR
+     - The load of a snapshot-from-memory job had a read error
+
+**Settings.** The settings of a job are checked at its start against the
+following table, in the order of its rows, and the first that fails gives
+the status, so BAD_SETTING is found before SLOT_REFUSED. Here ``N`` is ``2^ACQ_SIZE.LOG2_N``, ``K`` is ``ACQ_SIZE.BLOCKS``
+and ``M`` is ``4 FFT_MAX_POINTS``, the snapshot size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Setting
+     - Allowed
+     - Otherwise
+   * - Any
+     - Job code
+     - 0 to 4
+     - BAD_SETTING
+   * - Capture, snapshot transfers
+     - ``ACQ_LENGTH``
+     - 1 to ``M``
+     - BAD_SETTING
+   * - Capture
+     - ``ACQ_DECIM``
+     - 0, or 2^16 to 2^24 - 1
+     - BAD_SETTING
+   * - Search, spectrum build
+     - ``LOG2_N``
+     - 10 to log2 ``FFT_MAX_POINTS``
+     - BAD_SETTING
+   * - Search
+     - ``K``
+     - 1 to 15, with ``K N`` at most ``M``
+     - BAD_SETTING
+   * - Search
+     - ``BINS``
+     - 1 to 63 (0 is an empty Doppler list)
+     - BAD_SETTING
+   * - Search, spectrum build
+     - ``ACQ_CACHE`` and, for a build, ``ACQ_CODE``
+     - As in section 10.4
+     - SLOT_REFUSED
+
+A job that fails a check ends at once with its final record and changes
+nothing else: no sample is taken or written, no cache slot and no first
+count changes, and the job number still increments.
+
+**Start and abort.** A ``START`` while ``BUSY`` is set is ignored. No job
+starts, no record is written and the job number is unchanged. An ``ABORT``
+while ``BUSY`` is clear is ignored. A write with both bits set starts a job
+when the engine is idle and aborts the running job otherwise.
+
+**Abort and restart.** ``ABORT`` ends the running job with the status
+ABORTED, and a timebase restart (section 3.3) ends it with the status
+TIMEBASE, whatever its type. A restart in the same cycle as ``ABORT`` gives
+TIMEBASE. The job stops as in the following table, writes its final record
+(which waits for ring space like any record) and clears ``BUSY``. The engine
+is then ready for the next job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - What stops, and what stays
+   * - Capture
+     - No further sample is taken. The samples stored so far stay, the rest
+       of a partly filled snapshot word is zero, and the record counts the
+       stored samples. A capture that took no sample leaves the first count
+       unchanged.
+   * - Search
+     - Streaming stops at the end of the frame in progress, the frames
+       already in the search path run out and their results are discarded.
+       Bin records written before the abort are those of whole bins, and no
+       bin record is written after it. The summary's Doppler index, code
+       phase, peak, second peak, noise floor and exponent are zero.
+   * - Spectrum build
+     - The two frames of the replica run out, and the slot holds no
+       spectrum afterwards.
+   * - Snapshot to memory
+     - A snapshot record already offered to the ring is completed, and no
+       later one is written. The record counts the samples sent, without
+       padding.
+   * - Snapshot from memory
+     - The load already started runs to its end, and its beats land in the
+       snapshot RAM after the job has ended. A later snapshot-from-memory
+       job waits for it.
+
+When ``ABORT`` or a restart comes as a job is ending, the job ends either
+with its own status or with ABORTED or TIMEBASE. Which is not specified.
+
+**Core reset.** A core reset drops a running job without a record (section
+2.3). The acquisition registers return to their reset values, the first
+count becomes zero and no cache slot holds a spectrum. The contents of the
+snapshot RAM are not defined after a core reset.
 
 11 Measurement and time
 =======================
 
-11.1 TIC
---------
+The measurement and time unit has a core-clock half and an ADC-clock half.
+The core half sets TICs, tracks the channels pending on them and writes every
+record of the measurement ring. The ADC half tags the event input and runs
+the PPS generator on the receiver count. Settings reach the ADC half through
+handshake crossings, and event tags and PPS records return through
+asynchronous FIFOs.
 
-A TIC is a receiver count ``T``, rounded up to a multiple of 8 when it is
-set, so that every sub-band has a sample exactly at it (index ``T / D_b``).
-A TIC earlier than the newest captured sample plus 64 is moved to the first
-multiple of 8 at or after that. Periodic TICs follow each other by
-``TIC_PERIOD`` rounded up to a multiple of 8. ``TIC_NOW`` sets a TIC at the
-newest captured sample plus 64, rounded up. At most two TICs are pending. A
-third is refused, setting ``TIC_STATUS`` bit 16 (a periodic TIC is then
-skipped).
+In this section ``ceil8(x)`` is the first multiple of 8 at or after ``x``,
+and ``L`` is the count of the newest sample the core has received
+(``LATEST_COUNT``), which trails the count of the sample on the ADC inputs
+by at most 8 counts while the timebase is open.
 
-When a TIC is set, every active channel whose start sample is at or before
-``T / D_b`` of its sub-band is pending. Each pending channel writes a TIC
-latch record with its code phase, carrier phase and rates as they stand at
-sample ``T / D_b`` before that sample is correlated. A pending channel that
-stops first writes a 'not latched' record. The TIC completion record
-follows the last of them, and ``TIC_DONE`` is raised.
+11.1 TIC generation
+-------------------
 
-11.2 Events
------------
+A TIC is a receiver count ``T`` that is a multiple of 8, so every sub-band
+has a sample exactly at it, with index ``T / D_b`` (the TIC sample). Two TICs
+are never closer than 8,192 counts, the span of one G1 block, so no block of
+any sub-band holds the samples of two TICs. A TIC is set in one of two ways,
+as given in the following table. ``T_p`` is the previous TIC set since the
+last restart, and the terms with ``T_p`` are left out when there is none.
 
-A rising edge of ``event_in`` is tagged with the receiver count of the first
-ADC clock edge at which it is sampled high, or the one after (the input is
-asynchronous). An input that changes at least 2 ns away from the ADC clock
-edge and stays for two ADC periods is tagged exactly. Each tag becomes an
-event record, and ``EVENT`` is raised. Tags cross through a FIFO of eight
-entries. An event that finds the FIFO full is counted and dropped.
+.. list-table::
+   :header-rows: 1
 
-11.3 PPS
---------
+   * - Source
+     - Set when
+     - ``T``
+   * - ``TIC_NOW``
+     - The W1S write reaches the unit, within 8 core cycles of its response
+     - ``ceil8(max(L + 64, T_p + 8192))``
+   * - Armed TIC
+     - ``L`` reaches ``D - 64``, where ``D = max(A, T_p + 8192)``
+     - ``ceil8(max(D, L + 64))``
 
-The PPS generator runs on the receiver count. Once armed by ``PPS_START``, the
-ideal edge times are ``t_k = t_0 + k P + (sum of steps)``, where ``P`` is
-``PPS_PERIOD + PPS_FRACTION / 2^32`` counts and ``t_0`` is ``PPS_START``.
-``pps_out`` rises at the first count at or after ``t_k`` and stays high for
-``PPS_WIDTH`` counts. ``pps_qerr`` holds the fraction by which that count is
-later than ``t_k``, in 2^-32 counts, and ``pps_qerr_valid`` is high from at
-least one PPS period minus 16 counts before the edge until the edge. A
-``PPS_STEP`` write moves every later edge. Each edge writes a PPS record and
-raises ``PPS``.
+A write of ``TIC_NEXT_HI`` arms a TIC at ``A = ceil8(TIC_NEXT)`` and sets
+``TIC_STATUS.ARMED``. A later write replaces it. When ``A`` lies at least
+64 counts ahead of ``L``, the TIC is set exactly at ``T = A``, unless the
+spacing rule moves it. An armed TIC whose count has already passed is set at
+once at ``ceil8(L + 64)``.
+
+While ``PERIODIC`` is set, an armed TIC that is set at ``T`` arms the next at
+``A = T + P``, with ``P = max(ceil8(TIC_PERIOD), 8192)``. Otherwise the armed
+TIC is used up and ``ARMED`` clears. Clearing ``PERIODIC`` leaves the armed
+TIC armed, as the last of the series. A periodic series therefore starts with
+a write of ``TIC_NEXT_HI`` while ``PERIODIC`` is set, or with the TIC armed
+when ``PERIODIC`` is set.
+
+At most two TICs are pending, that is set and not yet completed. A TIC that
+would be set while two are pending is refused: ``TIC_STATUS.REFUSED`` is set,
+no number is used and ``T_p`` is unchanged. A refused armed TIC is used up,
+or with ``PERIODIC`` set the next is armed at ``D + P``, so one periodic TIC
+is skipped. ``TIC_NOW`` is also refused while the timebase is closed. An armed
+TIC is never set while the timebase is closed, and waits.
+
+When ``TIC_NOW`` and an armed TIC fall due in the same cycle, ``TIC_NOW`` is
+set first and the armed TIC in a later cycle, moved by the spacing rule.
+The TICs set since the core reset are numbered from 1, modulo 256, and
+``TIC_STATUS.NUMBER`` holds the number of the newest.
+
+11.2 Pending channels and completion
+------------------------------------
+
+A channel is pending on a TIC when it is active at the moment the TIC is set
+(its START accepted, and not yet idle again) and its start sample ``n0`` is at
+or before the TIC sample of its sub-band. A channel whose START is accepted,
+or which stops, within 64 core cycles of that moment, before or after, may
+or may not count. A channel that is not pending writes nothing for the TIC,
+even if it correlates the TIC sample.
+
+Every pending channel writes exactly one TIC latch record for the TIC. It
+latches when it correlates its TIC sample. A channel that stops before that
+sample writes a 'not latched' record instead. This covers a STOP that names
+the epoch beginning at the TIC sample. A channel stopped with OVERRUN in the
+block that holds its TIC sample writes either record, and which one is not
+specified. A timebase restart is the one exception (section 11.7).
+
+The completion record of a TIC is written when every pending channel has
+written its latch record, the core has received sample ``T`` and the
+completion of the previous TIC has been written. A TIC with no pending
+channel therefore completes shortly after sample ``T``. ``PENDING``
+decreases when the completion record is queued for the ring writer, and
+``TIC_DONE`` is raised when the ring writer takes it.
+
+11.3 Latched state
+------------------
+
+A latch record holds the code phase (``e``, ``m``, ``j``, ``k``, ``f``) and
+the carrier phase (whole cycles and ``theta``) with which the prompt tap
+correlates the TIC sample, and the code and carrier rates that advance the
+phases from that sample to the next. When the TIC sample is the first sample
+of an epoch, the updates of that epoch boundary (section 4.8) are therefore
+included: a slew has moved the code phase, and a new rate is the rate
+reported. When the TIC sample is the start sample, the fields are the start
+values of section 4.7. A latch changes nothing in the channel's correlation
+or dumps.
+
+11.4 Record order
+-----------------
+
+The measurement ring holds the records of the following four sources, in the
+order given here. Between the sources the order is free.
+
+* TIC records. The latch records of one TIC, in any order of channels,
+  precede its completion. Completions follow the order of the TICs, and so do
+  the latch records of one channel. Latch records of different TICs can
+  interleave.
+* Event tags, in event order.
+* PPS records, in edge order.
+* Timebase records, each after the completions of the TICs that its restart
+  aborted. A restart that comes while the previous timebase record still
+  waits for the ring replaces that record.
+
+A full or disabled measurement ring holds back TIC records and, through them,
+the write-backs of the engines, so channels can then overrun. Event tags and
+PPS records wait in their FIFOs and are dropped and counted when these are
+full.
+
+11.5 Event tags
+---------------
+
+The event input is sampled on every ADC clock edge. A rising edge is an edge
+at which ``event_in`` is sampled high after it was sampled low at the edge
+before. It is tagged with the receiver count of that edge, or of the edge
+after it, because the input is asynchronous. An input that changes at least
+2 ns away from an ADC clock edge is tagged exactly. The input must stay high
+for at least two ADC periods and low for at least two between events, or an
+edge can be missed. An input that is already high when ``adc_rst_n`` is
+released counts as a rising edge at count 0.
+
+Edges are tagged while ``EVENT_CTRL.ENABLE`` is set, which takes effect
+within 4 ADC periods of its write response. Every tagged edge gets the next
+event number, counted from 1 after the ADC reset, modulo 256. Tags cross to
+the core through a FIFO of eight entries. A tag that finds the FIFO full is
+dropped, and the dropped count in ``EVENT_STATUS`` increments (saturating at
+65,535), so firmware sees the gap in the event numbers. Each tag becomes an
+event record, and ``EVENT`` is raised when the record is handed to the ring
+writer.
+
+11.6 PPS generator
+------------------
+
+The PPS generator keeps the ideal time ``t_k`` of its next edge as a
+receiver count with a 32-bit fraction. A write of ``PPS_START_HI`` arms it
+with ``t_0 = PPS_START``, fraction 0, and replaces any earlier schedule. Each
+edge ``k`` is placed at the first count at or after its ideal time, and the
+quantization error is the fraction by which it is late:
+
+* ``c_k = ceil(t_k)``,
+* ``q_k = (c_k - t_k) 2^32``, from 0 to 2^32 - 1, so ``q_k`` is 0 when the
+  fraction of ``t_k`` is 0 and 2^32 minus that fraction otherwise,
+* ``t_(k+1) = t_k + P``, where ``P = max(PPS_PERIOD, 64) + PPS_FRACTION / 2^32``
+  is the period held by the ADC side at edge ``k``.
+
+The sum is exact, with the whole counts taken modulo 2^64. ``pps_out`` rises
+at the ADC clock edge of count ``c_k`` and falls at the edge of count
+``c_k + W``, where ``W = max(PPS_WIDTH, 1)`` is the width held by the ADC
+side at edge ``k``. When the next edge comes first, ``pps_out`` stays high
+and the width counts from that edge.
+
+``pps_qerr`` holds the error of the next edge to be produced. It changes at
+the edge of ``c_k`` to ``q_(k+1)``, when the generator is armed and while
+edges are skipped. A step moves whole counts only, so it leaves
+``pps_qerr`` as it is. ``pps_qerr_valid`` is high while the generator is
+armed, ``PPS_CTRL.ENABLE`` is set and no edges are being skipped. An edge is produced
+only while ``ENABLE`` is set. While it is clear, ``pps_out`` and
+``pps_qerr_valid`` stay low and the schedule runs on without pulses, records
+or numbers.
+
+A ``PPS_STEP`` write of ``S`` counts (signed) moves the ideal time of every
+later edge by ``S``. The step reaches the ADC side within 16 ADC periods of its
+write response. It applies to the next edge when that edge is at least 16
+counts after the count at its arrival, and from the edge after it otherwise,
+so ``pps_qerr`` never changes in the last 16 counts before an edge. Steps
+written before the previous one has reached the ADC side are added together.
+Writes of ``PPS_PERIOD``, ``PPS_FRACTION``, ``PPS_WIDTH`` and ``PPS_CTRL``
+also reach the ADC side within 16 ADC periods.
+
+After an arm or a step, an edge less than 16 counts after the current count
+is skipped: the schedule advances by one period in each ADC period until the
+next edge is at least 16 counts ahead. A skipped edge has no pulse, record or
+number. A ``PPS_START`` at least 32 counts after the count at the write
+response is therefore never skipped.
+
+The produced edges are numbered from 1 after the ADC reset, modulo 256. Each
+writes a PPS record with ``c_k`` and ``q_k``, which crosses to the core
+through a FIFO of two entries. A record that finds the FIFO full is dropped
+and counted in ``EVENT_STATUS`` [31:16]. ``PPS`` is raised when the record is
+handed to the ring writer.
+
+11.7 Resets, restarts and clock stop
+------------------------------------
+
+A reset of one domain alone, a timebase restart and a stopped ADC clock have
+the effects in the following table on this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - Timebase restart
+     - Every pending TIC is aborted: its completion record is written with
+       bit [97] set and no further latch records, and ``PENDING`` returns to
+       0 as these are queued. ``T_p`` is forgotten. With ``PERIODIC`` and ``ARMED`` set the armed
+       TIC moves to ``A = C0``, so the next is set at once. A one-shot armed
+       TIC stays armed. The timebase record follows. Event tags and the PPS are not
+       affected.
+   * - ``core_rst_n`` asserted
+     - The TIC state is cleared (nothing pending or armed, ``NUMBER`` 0),
+       and tags and PPS records in the FIFOs or on their way are lost without
+       being counted. An event edge in the first 4 ADC periods of the reset
+       can be counted as dropped. The PPS keeps its schedule and settings
+       while the core is in reset, and the records of its edges then are
+       dropped and counted.
+   * - ``core_rst_n`` released
+     - Within 16 ADC periods the ADC side takes the reset register values and
+       is disarmed, so ``pps_out`` and ``pps_qerr_valid`` go low. Firmware
+       sets the PPS up and arms it again.
+   * - ``adc_rst_n`` asserted
+     - The PPS is disarmed, ``pps_out`` and ``pps_qerr_valid`` are low, and no
+       edge is tagged. Tags and PPS records in the FIFOs are lost. Event and
+       PPS numbers and both dropped counts return to 0.
+   * - ``adc_rst_n`` released
+     - The ADC side takes the current settings from the core within 32 ADC
+       periods. It stays disarmed until ``PPS_START_HI`` is written again.
+       The core side then sees a timebase restart (section 3.3).
+   * - Either reset released
+     - For up to 8 ADC periods the FIFOs stay closed while both sides agree
+       that they are empty, and an event edge or PPS record then is dropped
+       and counted.
+   * - ADC clock stops
+     - The count stops, and ``pps_out``, ``pps_qerr`` and ``pps_qerr_valid``
+       hold their levels. An armed TIC waits for its count and pending TICs
+       wait for their samples. Settings written meanwhile wait in their
+       crossings. Nothing is aborted or dropped by the stop alone.
+   * - ADC clock restarts
+     - The count continues, so PPS edges and TICs keep the counts they were
+       scheduled for. An event input that rose during the stop and is still
+       high is tagged with the count of the first edge after the restart.
+       One that rose and fell during the stop is lost.
 
 12 Where requests meet
 ======================
@@ -2018,8 +3570,32 @@ table.
    * - A source event and the W1C of its bit in one cycle
      - The bit stays set
    * - A TIC with two TICs pending
-     - Refused, ``TIC_STATUS`` bit 16 set
+     - Refused, ``TIC_STATUS.REFUSED`` set, a periodic TIC skipped
+       (section 11.1)
+   * - ``TIC_NOW`` and an armed TIC due in one cycle
+     - ``TIC_NOW`` first, the armed TIC moved by the spacing rule
+   * - Two TICs closer than 8,192 counts
+     - Never set: the later is moved to ``T_p + 8192``
+   * - A START within 64 core cycles of a TIC being set
+     - Pending on it or not. Which is not specified.
    * - A channel starts after a TIC sample
      - Not pending for that TIC
    * - A pending channel stops before latching
      - 'Not latched' record, and the TIC still completes
+   * - A ``PPS_STEP`` that arrives less than 16 counts before an edge
+     - Applied from the edge after it
+   * - An event edge or PPS edge with its FIFO full
+     - Dropped and counted in ``EVENT_STATUS``
+   * - ``ACQ_CTRL.START`` while a job runs
+     - Ignored, no record, job number unchanged (section 10.7)
+   * - ``ABORT`` or a timebase restart as a job ends
+     - The job's own status, or ABORTED or TIMEBASE. Which is not specified.
+   * - Direct snapshot load into samples a running job reads
+     - The job reads each 8-sample word as it was before or after the load.
+       The order is free.
+   * - Direct snapshot load into samples a capture writes
+     - Each 8-sample word holds the capture's or the load's samples. Which
+       is not specified.
+   * - ``LOAD_CTRL`` start during a snapshot-from-memory job's load, or in
+       the cycle it starts
+     - Ignored, as a start while the load engine is busy

@@ -10,4 +10,7 @@
 -f rtl/codemem/codemem.f
 -f rtl/replica/replica.f
 -f rtl/corr/corr.f
+-f rtl/loop/loop.f
+-f rtl/acq/acq.f
+-f rtl/time/time.f
 rtl/top/kg_top.sv

@@ -9,3 +9,6 @@
 -f rtl/sched/sched_checkers.f
 -f rtl/codemem/codemem_checkers.f
 -f rtl/corr/corr_checkers.f
+-f rtl/loop/loop_checkers.f
+-f rtl/acq/acq_checkers.f
+-f rtl/time/time_checkers.f

@@ -20,26 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mitig/kg_mitig_notch.sv" -match "*Signal
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_codemem.sv" -match "*'rsp_rdata'*"
 
-// Units not built yet
-// The loop, acquisition and time units are absent from kg_top, so the
-// signals toward them are not read. Each line goes when its unit joins the
-// top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'time_command'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'time_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'snapshot_load_*"
+// Mitigation window pulse
+// No unit reads the end of a mitigation window yet, so the pulse is not
+// read at the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'mitig_window_done'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'event_in'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'doppler_list'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'bandwidth_table'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'adc_count*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kg_top.sv" -match "*'acq_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_loop_stage.sv" -match "*'ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_record.sv" -match "*'ready'*"
-
-// Write-back TIC flag
-// The scheduler learns of TIC latches from the records, so the flag is not
-// read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_writeback.sv" -match "*'tic_latched'*"
 
 // Raw sample start flag
 // The front end restarts on the timebase pulse. The flag is kept for the
@@ -55,3 +39,31 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_command.sv" -match "*'req_c
 // indexes its context RAMs with the low bits only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kg_sched.sv" -match "*Bits of signal are not used: '*channel'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kg_if_loop_stage.sv" -match "*Bits of signal are not used: 'channel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop.sv" -match "*Bits of signal are not used: '*channel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/time/kg_time_pending.sv" -match "*Bits of signal are not used: 'owed_channel'*"
+
+// Write-back boundary flag
+// Loop updates are owed when a dump enters the dump queue, so the boundary
+// flag of a write-back is not read by the scheduler.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/kg_sched.sv" -match "*'wb_boundary'*"
+
+// Loop engine rounding and shared fields
+// Rounding sums drop their low bits, the CORDIC's last stage keeps its y and
+// mode unread, the later copies of a C/N0 window keep the whole window, and
+// the C/N0 products of 12-bit values fill only the low 25 bits of the
+// shared multiplier.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_pkg.sv" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_close.sv" -match "*'scaled_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_close.sv" -match "*'root_window_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_close.sv" -match "*'log_window_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_cordic.sv" -match "*'last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_cordic.sv" -match "*'phase_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_cn0.sv" -match "*'product'*"
+
+// Loop engine job
+// Every unit of the loop engine takes the whole job of a record and reads the
+// fields it needs, and the job takes only the leading words of the record.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_filter.sv" -match "*'job'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_cn0.sv" -match "*'job'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_mode.sv" -match "*'job'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop.sv" -match "*'job_record'*"

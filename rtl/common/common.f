@@ -14,6 +14,9 @@ rtl/common/kg_if_dispatch.sv
 rtl/common/kg_if_writeback.sv
 rtl/common/kg_if_stage.sv
 rtl/common/kg_if_loop_stage.sv
+rtl/common/kg_if_dump.sv
+rtl/common/kg_if_acq_frame.sv
+rtl/common/kg_if_tic.sv
 rtl/common/kg_sync2.sv
 rtl/common/kg_async_fifo.sv
 rtl/common/kg_cdc_handshake.sv

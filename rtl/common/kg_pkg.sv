@@ -178,6 +178,38 @@ package kg_pkg;
   } loop_mode_e;
 
   // ==========================================================================
+  // Loop engine exchange
+  // ==========================================================================
+
+  // Travels with every record from the dump queue into the loop engine
+  typedef struct packed {
+    loop_mode_e                   mode;            // mode in force at the dump's epoch
+    logic                         ring;            // the record goes on to the dump ring
+  } dump_side_t;
+
+  // Channel configuration the loop engine keeps, from the channel window
+  typedef struct packed {
+    logic                         data_enable;
+    logic [3:0]                   bandwidth;       // CH_CTRL.BANDWIDTH[3:0]
+    logic [15:0]                  very_early;      // CH_TAPS_EARLY[15:0]
+    logic [15:0]                  very_late;       // CH_TAPS_LATE[31:16]
+    logic [31:0]                  start_code_rate;
+    logic [31:0]                  start_carrier_rate;
+    logic [31:0]                  aiding;
+    logic [31:0]                  tong;
+    logic [31:0]                  tong_threshold;
+    logic [7:0]                   bump_limit;
+  } loop_cfg_t;
+
+  // Loop fields of CH_STATE
+  typedef struct packed {
+    logic [3:0]                   bandwidth;       // [29:26]
+    logic                         cn0_lock;        // [25]
+    logic                         phase_lock;      // [24]
+    logic [7:0]                   cn0;             // [23:16], dB-Hz
+  } loop_status_t;
+
+  // ==========================================================================
   // Channel commands
   // ==========================================================================
 
@@ -250,7 +282,8 @@ package kg_pkg;
     REC_ACQ_BIN      = 4'h8,
     REC_ACQ_SUMMARY  = 4'h9,
     REC_SNAPSHOT     = 4'hA,
-    REC_TIMEBASE     = 4'hB
+    REC_TIMEBASE     = 4'hB,
+    REC_ACQ_JOB      = 4'hC
   } record_e;
 
   typedef enum logic [1:0] {
@@ -417,6 +450,34 @@ package kg_pkg;
   } sched_status_t;
 
   // ==========================================================================
+  // Acquisition transform
+  // ==========================================================================
+
+  localparam int ACQ_DATA_W         = 16;  // transform component, two's complement
+  localparam int ACQ_DATA_MAX       = 32767;  // saturation limit, symmetric
+  localparam int ACQ_EXP_W          = 8;   // frame exponent, unsigned
+  localparam int ACQ_SIZE_W         = 4;   // log2 N
+  localparam int ACQ_LOG2_MIN       = 10;
+  localparam int ACQ_LOG2_MAX       = 14;  // log2 FFT_POINTS_MAX
+  localparam int ACQ_FRAME_TAG_W    = 8;   // carried unchanged through a transform
+  localparam int ACQ_TWIDDLE_W      = 16;
+  localparam int ACQ_TWIDDLE_FRAC   = 14;  // 1.0 is 16,384
+  localparam int ACQ_TWIDDLE_POINTS = FFT_POINTS_MAX;
+  localparam int ACQ_SHIFT_W        = 2;
+  localparam int ACQ_SHIFT_MAX      = 2;   // per scaling stage
+  localparam int ACQ_SHIFT_TRAIN    = 2;   // every scaling stage of a training frame
+  localparam int ACQ_LEVEL_BITS     = 13;  // magnitude bits wanted after a shift
+  localparam int ACQ_LEVEL_W        = 4;   // bit length of a peak, 0 to 15
+
+  typedef struct packed {
+    logic signed [ACQ_DATA_W-1:0] q;
+    logic signed [ACQ_DATA_W-1:0] i;
+  } acq_cplx_t;
+
+  // Element 0 is stream position 2t and element 1 position 2t + 1
+  typedef acq_cplx_t [1:0] acq_pair_t;
+
+  // ==========================================================================
   // Acquisition and time registers
   // ==========================================================================
 
@@ -449,6 +510,38 @@ package kg_pkg;
     logic [7:0][31:0]             code;
   } acq_cfg_t;
 
+  // ==========================================================================
+  // Acquisition control
+  // ==========================================================================
+
+  localparam int ACQ_DECIM_STEP_W   = 24;  // ACQ_DECIM below 2^24
+  localparam int ACQ_LEVEL_IN_W     = 5;   // capture input level, -15 to +15
+  localparam int ACQ_SUM_W          = 21;  // up to 256 mixed samples of 13 bits
+  localparam int ACQ_LENGTH_W       = 17;
+  localparam int ACQ_JOB_NUMBER_W   = 8;
+
+  typedef enum logic [7:0] {
+    ACQ_STATUS_DONE         = 8'd0,
+    ACQ_STATUS_TIMEBASE     = 8'd1,
+    ACQ_STATUS_ABORTED      = 8'd2,
+    ACQ_STATUS_SATURATED    = 8'd3,
+    ACQ_STATUS_SLOT_REFUSED = 8'd4,
+    ACQ_STATUS_OVERRUN      = 8'd5,
+    ACQ_STATUS_BAD_SETTING  = 8'd6,
+    ACQ_STATUS_LOAD_ERROR   = 8'd7
+  } acq_status_e;
+
+  // Registers ACQ_STATUS, ACQ_CYCLES and ACQ_FIRST
+  typedef struct packed {
+    logic                         busy;
+    logic [ACQ_JOB_NUMBER_W-1:0]  job_number;
+    acq_status_e                  result;
+    logic [31:0]                  cycles;
+    logic [COUNT_W-1:0]           first_count;
+  } acq_status_t;
+
+  localparam int TIC_SLOTS          = 2;   // TICs pending at once
+
   typedef struct packed {
     logic                         tic_periodic;
     logic [31:0]                  tic_period;
@@ -462,6 +555,7 @@ package kg_pkg;
   } time_cfg_t;
 
   typedef struct packed {
+    logic                         refused_clear;  // TIC_STATUS.REFUSED written with 1
     logic                         tic_arm;     // TIC_NEXT_HI written
     logic                         tic_now;
     logic                         pps_arm;     // PPS_START_HI written
@@ -470,6 +564,9 @@ package kg_pkg;
   } time_command_t;
 
   typedef struct packed {
+    logic [15:0]                  pps_dropped;
+    logic [15:0]                  events_dropped;
+    logic                         tic_armed;
     logic [1:0]                   tic_pending;
     logic [7:0]                   tic_number;
     logic                         tic_refused;
@@ -598,5 +695,175 @@ package kg_pkg;
     STAGE_FINAL   = 2'd2,  // staged commands applied at req_epoch, channel stopping
     STAGE_RETIRE  = 2'd3   // channel stopped, retire everything queued
   } stage_request_e;
+
+  // ==========================================================================
+  // Record layouts
+  // ==========================================================================
+
+  localparam int RECORD_BITS        = RECORD_BEATS * BEAT_W;  // 512
+
+  // Bits [23:16] of the header are kind-specific and sit in each record.
+  typedef struct packed {
+    logic [2:0]                   reserved0;         // [15:13]
+    logic [CHANNEL_W-1:0]         channel;           // [12:6]
+    logic [BAND_W-1:0]            band;              // [5:4]
+    record_e                      kind;              // [3:0]
+  } record_header_t;
+
+  typedef struct packed {
+    logic                         reserved1;         // [7]
+    logic                         final_dump;        // [6]
+    logic                         phase_lock;        // [5]
+    logic                         loop;              // [4]
+    logic                         reserved0;         // [3]
+    logic                         rate;              // [2]
+    logic                         slew;              // [1]
+    logic                         first;             // [0]
+  } dump_flags_t;
+
+  // Kind 1
+  typedef struct packed {
+    logic [TAPS-1:0][1:0][ACC_W-1:0] sums;           // [511:128], [tap][Q, I]
+    logic [39:0]                  last_sample;       // [127:88]
+    logic [SAMPLE_COUNT_W-1:0]    sample_count;      // [87:64]
+    logic [EPOCH_W-1:0]           epoch;             // [63:32]
+    logic [7:0]                   reserved0;         // [31:24]
+    dump_flags_t                  flags;             // [23:16]
+    record_header_t               header;            // [15:0]
+  } dump_record_t;
+
+  // Kind 2
+  typedef struct packed {
+    logic [351:0]                 reserved2;         // [511:160]
+    logic [31:0]                  payload_high;      // [159:128]
+    logic [31:0]                  payload_low;       // [127:96]
+    logic [EPOCH_W-1:0]           epoch;             // [95:64]
+    logic [23:0]                  reserved1;         // [63:40]
+    logic [CMD_TAG_W-1:0]         tag;               // [39:32]
+    logic [3:0]                   reserved0;         // [31:28]
+    command_e                     opcode;            // [27:24]
+    logic [7:0]                   status;            // [23:16]
+    record_header_t               header;            // [15:0]
+  } command_record_t;
+
+  // Kind 3
+  typedef struct packed {
+    logic [351:0]                 reserved1;         // [511:160]
+    logic [INDEX_W-1:0]           next_sample;       // [159:96]
+    logic [EPOCH_W-1:0]           epoch;             // [95:64]
+    logic [39:0]                  reserved0;         // [63:24]
+    logic [7:0]                   reason;            // [23:16]
+    record_header_t               header;            // [15:0]
+  } channel_stop_record_t;
+
+  // Kind 4
+  typedef struct packed {
+    logic [191:0]                 reserved3;         // [511:320]
+    logic [31:0]                  carrier_rate;      // [319:288]
+    logic [31:0]                  code_rate;         // [287:256]
+    logic [CARRIER_CYCLES_W-1:0]  carrier_cycles;    // [255:224]
+    logic [31:0]                  carrier_phase;     // [223:192]
+    logic [CHIP_FRAC_W-1:0]       fraction;          // [191:160]
+    logic                         reserved2;         // [159]
+    logic [SECONDARY_W-1:0]       secondary;         // [158:152]
+    logic [CODE_LENGTH_W-1:0]     chip;              // [151:138]
+    logic                         reserved1;         // [137]
+    logic [PERIOD_W-1:0]          period;            // [136:128]
+    logic [EPOCH_W-1:0]           epoch;             // [127:96]
+    logic [COUNT_W-1:0]           tic_count;         // [95:32]
+    logic [6:0]                   reserved0;         // [31:25]
+    logic                         not_latched;       // [24]
+    logic [7:0]                   tic_number;        // [23:16]
+    record_header_t               header;            // [15:0]
+  } tic_latch_record_t;
+
+  // Kind 5
+  typedef struct packed {
+    logic [399:0]                 reserved2;         // [511:112]
+    logic [7:0]                   latch_records;     // [111:104]
+    logic [5:0]                   reserved1;         // [103:98]
+    logic                         aborted;           // [97]
+    logic                         channel_stopped;   // [96]
+    logic [COUNT_W-1:0]           tic_count;         // [95:32]
+    logic [7:0]                   reserved0;         // [31:24]
+    logic [7:0]                   tic_number;        // [23:16]
+    record_header_t               header;            // [15:0]
+  } tic_done_record_t;
+
+  // Kind 6
+  typedef struct packed {
+    logic [415:0]                 reserved1;         // [511:96]
+    logic [COUNT_W-1:0]           edge_count;        // [95:32]
+    logic [7:0]                   reserved0;         // [31:24]
+    logic [7:0]                   event_number;      // [23:16]
+    record_header_t               header;            // [15:0]
+  } event_record_t;
+
+  // Kind 7
+  typedef struct packed {
+    logic [383:0]                 reserved1;         // [511:128]
+    logic [31:0]                  quantization;      // [127:96]
+    logic [COUNT_W-1:0]           edge_count;        // [95:32]
+    logic [7:0]                   reserved0;         // [31:24]
+    logic [7:0]                   pps_number;        // [23:16]
+    record_header_t               header;            // [15:0]
+  } pps_record_t;
+
+  // Kind 11
+  typedef struct packed {
+    logic [415:0]                 reserved1;         // [511:96]
+    logic [COUNT_W-1:0]           restart_count;     // [95:32], C0
+    logic [7:0]                   reserved0;         // [31:24]
+    logic [7:0]                   restarts;          // [23:16]
+    record_header_t               header;            // [15:0]
+  } timebase_record_t;
+
+  // Kinds 8 and 9
+  typedef struct packed {
+    logic [279:0]                 reserved1;         // [511:232]
+    logic [COUNT_W-1:0]           first_count;       // [231:168]
+    logic [7:0]                   exponent;          // [167:160]
+    logic [31:0]                  noise_floor;       // [159:128]
+    logic [31:0]                  second_peak;       // [127:96]
+    logic [31:0]                  peak;              // [95:64]
+    logic [15:0]                  code_phase;        // [63:48]
+    logic [7:0]                   reserved0;         // [47:40]
+    logic [7:0]                   doppler_index;     // [39:32]
+    logic [7:0]                   job_number;        // [31:24]
+    logic [7:0]                   status;            // [23:16]
+    record_header_t               header;            // [15:0]
+  } acq_record_t;
+
+  typedef acq_record_t acq_bin_record_t;
+  typedef acq_record_t acq_summary_record_t;
+
+  // Kind 12
+  typedef struct packed {
+    logic [279:0]                 reserved2;         // [511:232]
+    logic [COUNT_W-1:0]           first_count;       // [231:168]
+    logic [86:0]                  reserved1;         // [167:81]
+    logic [ACQ_LENGTH_W-1:0]      samples;           // [80:64]
+    logic [28:0]                  reserved0;         // [63:35]
+    acq_job_e                     job;               // [34:32]
+    logic [7:0]                   job_number;        // [31:24]
+    logic [7:0]                   status;            // [23:16]
+    record_header_t               header;            // [15:0]
+  } acq_job_record_t;
+
+  // Every layout must be exactly one record wide, or the union does not
+  // elaborate.
+  typedef union packed {
+    logic [RECORD_BITS-1:0]       bits;
+    dump_record_t                 dump;
+    command_record_t              command;
+    channel_stop_record_t         channel_stop;
+    tic_latch_record_t            tic_latch;
+    tic_done_record_t             tic_done;
+    event_record_t                event_tag;
+    pps_record_t                  pps;
+    timebase_record_t             timebase;
+    acq_record_t                  acq;
+    acq_job_record_t              acq_job;
+  } ring_record_t;
 
 endpackage

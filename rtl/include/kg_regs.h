@@ -449,14 +449,21 @@
 #define KG_TIC_STATUS                   0x0810u
 #define KG_TIC_STATUS_PENDING_SHIFT     0
 #define KG_TIC_STATUS_PENDING_MASK      0x00000003u
+#define KG_TIC_STATUS_ARMED_SHIFT       2
+#define KG_TIC_STATUS_ARMED_MASK        0x00000004u
 #define KG_TIC_STATUS_NUMBER_SHIFT      8
 #define KG_TIC_STATUS_NUMBER_MASK       0x0000FF00u
 #define KG_TIC_STATUS_REFUSED_SHIFT     16
-#define KG_TIC_STATUS_REFUSED_MASK      0x00010000u
+#define KG_TIC_STATUS_REFUSED_MASK      0x00010000u  /* W1C */
 
 #define KG_EVENT_CTRL                   0x0820u
 #define KG_EVENT_CTRL_ENABLE_SHIFT      0
 #define KG_EVENT_CTRL_ENABLE_MASK       0x00000001u
+#define KG_EVENT_STATUS                 0x0828u
+#define KG_EVENT_STATUS_EVENTS_SHIFT    0
+#define KG_EVENT_STATUS_EVENTS_MASK     0x0000FFFFu  /* events dropped */
+#define KG_EVENT_STATUS_PPS_SHIFT       16
+#define KG_EVENT_STATUS_PPS_MASK        0xFFFF0000u  /* PPS records dropped */
 
 #define KG_PPS_CTRL                     0x0830u
 #define KG_PPS_CTRL_ENABLE_SHIFT        0
@@ -641,8 +648,8 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 #define KG_TIC_REC_EPOCH_LSB            96u
 #define KG_TIC_REC_EPOCH_WIDTH          32u
 #define KG_TIC_REC_PERIOD_LSB           128u
-#define KG_TIC_REC_PERIOD_WIDTH         8u
-#define KG_TIC_REC_CHIP_LSB             136u
+#define KG_TIC_REC_PERIOD_WIDTH         9u
+#define KG_TIC_REC_CHIP_LSB             138u
 #define KG_TIC_REC_CHIP_WIDTH           14u
 #define KG_TIC_REC_SECONDARY_LSB        152u
 #define KG_TIC_REC_SECONDARY_WIDTH      7u
@@ -659,7 +666,11 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 
 /* TIC completion (kind 5) */
 #define KG_TIC_DONE_REC_MISSED_LSB      96u
-#define KG_TIC_DONE_REC_MISSED_WIDTH    8u
+#define KG_TIC_DONE_REC_MISSED_WIDTH    1u
+#define KG_TIC_DONE_REC_ABORTED_LSB     97u
+#define KG_TIC_DONE_REC_ABORTED_WIDTH   1u
+#define KG_TIC_DONE_REC_LATCHES_LSB     104u
+#define KG_TIC_DONE_REC_LATCHES_WIDTH   8u
 
 /* Event tag (kind 6), PPS (kind 7) and timebase (kind 11): a number modulo
  * 256 in the flags field and a receiver count at KG_TIC_REC_COUNT_LSB */

@@ -147,8 +147,18 @@ module kg_top
   acq_cfg_t                       acq_cfg;
   logic                           acq_start;
   logic                           acq_abort;
+  acq_status_t                    acq_status;
+  logic                           acq_done;
+  logic                           acq_load_start;
+  load_cfg_t                      acq_load_cfg;
+  logic                           dma_load_start;
+  load_cfg_t                      dma_load_cfg;
   time_cfg_t                      time_cfg;
   time_command_t                  time_command;
+  time_status_t                   time_status;
+  logic                           tic_done;
+  logic                           event_tag;
+  logic                           pps_edge;
   logic [COUNT_W-1:0]             adc_count;
   logic                           adc_count_valid;
   logic [15:0][7:0][31:0]         bandwidth_table;
@@ -256,15 +266,14 @@ module kg_top
       .acq_cfg         (acq_cfg),
       .acq_start       (acq_start),
       .acq_abort       (acq_abort),
-      .acq_busy        (1'b0),
-      .acq_job         (8'd0),
-      .acq_done        (1'b0),
+      .acq_status      (acq_status),
+      .acq_done        (acq_done),
       .time_cfg        (time_cfg),
       .time_command    (time_command),
-      .time_status     ('0),
-      .tic_done        (1'b0),
-      .event_tag       (1'b0),
-      .pps_edge        (1'b0),
+      .time_status     (time_status),
+      .tic_done        (tic_done),
+      .event_tag       (event_tag),
+      .pps_edge        (pps_edge),
       .irq_ring        (irq_ring),
       .irq_acq         (irq_acq),
       .irq_time        (irq_time),
@@ -284,8 +293,8 @@ module kg_top
       .ring_progress      (ring_progress),
       .ring_error         (ring_error),
       .ring_irq_clear     (ring_irq_clear),
-      .load_cfg           (load_cfg),
-      .load_start         (load_start),
+      .load_cfg           (dma_load_cfg),
+      .load_start         (dma_load_start),
       .load_busy          (load_busy),
       .load_error         (load_error),
       .codemem_load       (codemem_load),
@@ -301,7 +310,16 @@ module kg_top
 
   kg_if_stage stage ();
   kg_if_loop_stage loop_stage ();
+  kg_if_dump dump_queue ();
+
+  logic                 loop_cfg_valid;
+  logic [CHANNEL_W-1:0] loop_cfg_channel;
+  loop_cfg_t            loop_cfg;
+  logic [CHANNEL_W-1:0] loop_status_channel;
+  loop_status_t         loop_status;
   kg_if_record #(.BEATS(RECORD_BEATS)) queue_records ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) tic_latches ();
+  kg_if_tic #(.NUM_CHANNELS(NUM_CHANNELS)) tic ();
   kg_if_record #(.BEATS(RECORD_BEATS)) engine_dumps[NUM_ENGINES] ();
   kg_if_dispatch dispatch[NUM_ENGINES] ();
   kg_if_writeback writeback[NUM_ENGINES] ();
@@ -343,13 +361,38 @@ module kg_top
       .engine_busy   (engine_busy),
       .engine_dumps  (engine_dumps),
       .queue_records (queue_records),
-      .dump_ring     (dump_records),
+      .dump_ring     (dump_queue),
+      .loop_cfg_valid(loop_cfg_valid),
+      .loop_cfg_channel(loop_cfg_channel),
+      .loop_cfg      (loop_cfg),
+      .loop_status_channel(loop_status_channel),
+      .loop_status   (loop_status),
       .channel_band  (channel_band),
       .status        (sched_state),
       .engine_clear  (engine_clear),
       .overrun_event (overrun_event),
-      .tic_sample    ('0),
-      .tic_valid     ('0)
+      .tic           (tic),
+      .tic_latches   (tic_latches)
+  );
+
+  // ==========================================================================
+  // Loop engine
+  // ==========================================================================
+
+  kg_loop #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_loop (
+      .clk            (core_clk),
+      .rst_n          (core_rst_n),
+      .dumps          (dump_queue),
+      .ring           (dump_records),
+      .stage          (loop_stage),
+      .cfg_valid      (loop_cfg_valid),
+      .cfg_channel    (loop_cfg_channel),
+      .cfg            (loop_cfg),
+      .bandwidth_table(bandwidth_table),
+      .status_channel (loop_status_channel),
+      .status         (loop_status)
   );
 
   always_comb begin
@@ -390,35 +433,72 @@ module kg_top
   end
 
   // ==========================================================================
-  // Units not built yet
+  // Acquisition engine
   // ==========================================================================
 
-  // The loop, acquisition and time units are absent. The loop stage stays
-  // idle and the acquisition replica never reads the code memory.
-  assign codemem_client[NUM_ENGINES].req_valid = 1'b0;
-  assign codemem_client[NUM_ENGINES].req_write = 1'b0;
-  assign codemem_client[NUM_ENGINES].req_addr  = '0;
-  assign codemem_client[NUM_ENGINES].req_wdata = '0;
+  kg_acq #(
+      .FFT_MAX_POINTS(FFT_MAX_POINTS)
+  ) u_acq (
+      .clk                (core_clk),
+      .rst_n              (core_rst_n),
+      .cfg                (acq_cfg),
+      .start              (acq_start),
+      .abort_job          (acq_abort),
+      .doppler_list       (doppler_list),
+      .status             (acq_status),
+      .job_done           (acq_done),
+      .timebase           (timebase),
+      .ring               (acq_read),
+      .ring_status        (ring_status),
+      .raw                (raw_sample),
+      .snapshot_load_valid(snapshot_load_valid),
+      .snapshot_load_ready(snapshot_load_ready),
+      .snapshot_load_word (snapshot_load_word),
+      .snapshot_load_data (snapshot_load_data),
+      .load_start         (acq_load_start),
+      .load_cfg           (acq_load_cfg),
+      .load_busy          (load_busy),
+      .load_error         (load_error),
+      .snapshot_records   (snapshot_records),
+      .acq_records        (acq_records),
+      .codemem            (codemem_client[NUM_ENGINES])
+  );
 
-  assign loop_stage.valid           = 1'b0;
-  assign loop_stage.channel         = '0;
-  assign loop_stage.update          = '0;
+  // A snapshot-from-memory job runs the load engine with its own settings. A
+  // firmware start in the same cycle is lost, as a start while busy would be.
+  assign dma_load_start = load_start || acq_load_start;
+  assign dma_load_cfg   = acq_load_start ? acq_load_cfg : load_cfg;
 
-  assign measure_records.valid      = 1'b0;
-  assign measure_records.data       = '0;
-  assign acq_records.valid          = 1'b0;
-  assign acq_records.data           = '0;
-  assign snapshot_records.valid     = 1'b0;
-  assign snapshot_records.data      = '0;
-  assign snapshot_load_ready        = 1'b1;
+  // ==========================================================================
+  // Measurement and time
+  // ==========================================================================
 
-  assign acq_read.req_valid         = 1'b0;
-  assign acq_read.req_band          = '0;
-  assign acq_read.req_word          = '0;
-
-  assign pps_out                    = 1'b0;
-  assign pps_qerr                   = '0;
-  assign pps_qerr_valid             = 1'b0;
+  kg_time #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_time (
+      .adc_clk        (adc_clk),
+      .adc_rst_n      (adc_rst_n),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .adc_count      (adc_count),
+      .adc_count_valid(adc_count_valid),
+      .event_in       (event_in),
+      .pps_out        (pps_out),
+      .pps_qerr       (pps_qerr),
+      .pps_qerr_valid (pps_qerr_valid),
+      .cfg            (time_cfg),
+      .command        (time_command),
+      .status         (time_status),
+      .restarts       (ingest_status.restarts[7:0]),
+      .timebase       (timebase),
+      .ring_status    (ring_status),
+      .tic            (tic),
+      .latches        (tic_latches),
+      .records        (measure_records),
+      .tic_done       (tic_done),
+      .event_tag      (event_tag),
+      .pps_edge       (pps_edge)
+  );
 
   // ==========================================================================
   // Flat ports
