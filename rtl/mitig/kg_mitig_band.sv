@@ -16,14 +16,17 @@ module kg_mitig_band
 );
 
   localparam int POWER_W = 32;
+  localparam int FREQUENCY_W = 16;
 
   kg_if_band_sample #(.WIDTH(DFE_W)) blanked_sample ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) notch_sample[NOTCHES] ();
+  kg_if_band_sample #(.WIDTH(DFE_W)) notch_sample ();
   kg_if_band_sample #(.WIDTH(CODE_W)) quantized_sample ();
 
-  logic [POWER_W-1:0] window_power_in;
-  logic [SCALE_W-1:0] window_scale;
-  logic               window_latched;
+  logic [POWER_W-1:0]                  window_power_in;
+  logic [SCALE_W-1:0]                  window_scale;
+  logic                                window_latched;
+
+  logic [NOTCHES-1:0][FREQUENCY_W-1:0] window_frequency;
 
   // ==========================================================================
   // Pulse blanker
@@ -44,29 +47,20 @@ module kg_mitig_band
   );
 
   // ==========================================================================
-  // Notch slots
+  // Adaptive notches
   // ==========================================================================
 
-  kg_mitig_notch u_notch_first (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (restart),
-      .enable    (band_cfg.notch_enable[0]),
-      .mu_shift  (band_cfg.notch_mu_shift),
-      .sample_in (blanked_sample),
-      .sample_out(notch_sample[0]),
-      .frequency (status.notch_frequency[0])
-  );
-
-  kg_mitig_notch u_notch_second (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (restart),
-      .enable    (band_cfg.notch_enable[1]),
-      .mu_shift  (band_cfg.notch_mu_shift),
-      .sample_in (notch_sample[0]),
-      .sample_out(notch_sample[1]),
-      .frequency (status.notch_frequency[1])
+  kg_mitig_notch #(
+      .FREQUENCY_W(FREQUENCY_W)
+  ) u_notch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .restart         (restart),
+      .enable          (band_cfg.notch_enable),
+      .shift           (band_cfg.notch_mu_shift),
+      .sample_in       (blanked_sample),
+      .sample_out      (notch_sample),
+      .window_frequency(window_frequency)
   );
 
   // ==========================================================================
@@ -81,7 +75,7 @@ module kg_mitig_band
       .scale         (band_cfg.scale),
       .scale_low     (band_cfg.scale_low),
       .scale_high    (band_cfg.scale_high),
-      .sample_in     (notch_sample[1]),
+      .sample_in     (notch_sample),
       .sample_out    (quantized_sample),
       .window_scale  (window_scale)
   );
@@ -91,23 +85,26 @@ module kg_mitig_band
   // ==========================================================================
 
   // The input power of a window is settled five cycles after its last sample
-  // enters, which is before that sample leaves the requantizer. A later notch
-  // can only add latency, so this ordering holds.
+  // enters the blanker, and the notch frequencies three cycles after it
+  // leaves the notches. Both are before that sample leaves the requantizer.
   kg_mitig_window #(
-      .POWER_W(POWER_W)
+      .POWER_W    (POWER_W),
+      .FREQUENCY_W(FREQUENCY_W)
   ) u_window (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .restart        (restart),
-      .sample_in      (quantized_sample),
-      .window_power_in(window_power_in),
-      .window_scale   (window_scale),
-      .power_in       (status.power_in),
-      .power_out      (status.power_out),
-      .blank_count    (status.blank_count),
-      .scale          (status.scale),
-      .window_sequence(status.window_sequence),
-      .window_done    (window_latched)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .restart         (restart),
+      .sample_in       (quantized_sample),
+      .window_power_in (window_power_in),
+      .window_scale    (window_scale),
+      .window_frequency(window_frequency),
+      .power_in        (status.power_in),
+      .power_out       (status.power_out),
+      .blank_count     (status.blank_count),
+      .scale           (status.scale),
+      .window_sequence (status.window_sequence),
+      .notch_frequency (status.notch_frequency),
+      .window_done     (window_latched)
   );
 
   // ==========================================================================

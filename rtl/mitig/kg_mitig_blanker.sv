@@ -48,6 +48,17 @@ module kg_mitig_blanker
   assign accept         = sample_in.valid && !restart;
   assign window_last_in = &sample_in.index[WINDOW_LOG2-1:0];
 
+  // The hold count and the power sums take the clear one cycle late from a
+  // flop of their own, so the reset and restart nets carry only the valid
+  // bits. The stages behind them are empty in that cycle, so nothing writes
+  // or reads these registers before they are zero.
+  (* dont_touch = "true" *)
+  logic late_clear_q;
+
+  always_ff @(posedge clk) begin
+    late_clear_q <= !rst_n || restart;
+  end
+
   // ==========================================================================
   // Settings, taken at a restart or a window boundary
   // ==========================================================================
@@ -176,7 +187,7 @@ module kg_mitig_blanker
   assign blank   = enable_setting && (exceed || holding);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    if (late_clear_q) begin
       hold_count <= '0;
     end else if (stage3_valid) begin
       if (!enable_setting) begin
@@ -269,7 +280,7 @@ module kg_mitig_blanker
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    if (late_clear_q) begin
       power_low     <= '0;
       carry         <= '0;
       square_high_i <= '0;
@@ -285,7 +296,7 @@ module kg_mitig_blanker
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    if (late_clear_q) begin
       power_high <= '0;
     end else if (high_valid) begin
       power_high <= high_window_last ? '0 : high_sum;

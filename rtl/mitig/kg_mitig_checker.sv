@@ -261,9 +261,6 @@ module kg_mitig_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         window_done[band] |-> status[band].blank_count <= QUANT_COUNT_W'(WINDOW_SAMPLES));
 
-    a_notch_frequency_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) status[band].notch_frequency == '0);
-
   end
 
 endmodule

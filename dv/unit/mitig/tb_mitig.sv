@@ -528,7 +528,9 @@ module tb_mitig;
         1: settings[band].blank_hold = BLANK_HOLD_W'($urandom());
         default: settings[band].blank_hold = BLANK_HOLD_W'($urandom_range(16, 1));
       endcase
-      settings[band].notch_enable = NOTCHES'($urandom());
+      // The C model has no notches yet, so they stay disabled here and the
+      // notch rows of this folder test them against their own reference.
+      settings[band].notch_enable = '0;
       settings[band].notch_mu_shift = 4'($urandom());
 
       pick = $urandom_range(5, 0);

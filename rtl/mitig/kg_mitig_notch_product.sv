@@ -1,0 +1,82 @@
+// ============================================================================
+// kg_mitig_notch_product.sv : two-stage signed multiply for the notches
+// ============================================================================
+
+module kg_mitig_notch_product #(
+    parameter int A_W      = 14,
+    parameter int B_W      = 12,
+    parameter int A_SLICES = 2,
+    parameter int B_SLICES = 2
+) (
+    input  logic                      clk,
+    input  logic signed [    A_W-1:0] a,
+    input  logic signed [    B_W-1:0] b,
+    output logic signed [A_W+B_W-1:0] product
+);
+
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int A_SLICE_W = (A_W + A_SLICES - 1) / A_SLICES;
+  localparam int B_SLICE_W = (B_W + B_SLICES - 1) / B_SLICES;
+  localparam int A_TOP_W = A_W - A_SLICE_W * (A_SLICES - 1);
+  localparam int B_TOP_W = B_W - B_SLICE_W * (B_SLICES - 1);
+  localparam int PARTIAL_W = A_SLICE_W + B_SLICE_W + 2;
+
+  typedef logic signed [A_SLICE_W:0] a_slice_t;
+  typedef logic signed [B_SLICE_W:0] b_slice_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // ==========================================================================
+  // Operand slices
+  // ==========================================================================
+
+  // Both operands are cut into slices, the low ones unsigned and the top one
+  // signed, so that no stage holds a carry chain as long as a full product.
+  a_slice_t a_slice[A_SLICES];
+  b_slice_t b_slice[B_SLICES];
+
+  for (genvar slice = 0; slice < A_SLICES - 1; slice++) begin : g_a_low
+    assign a_slice[slice] = a_slice_t'({1'b0, a[slice*A_SLICE_W+:A_SLICE_W]});
+  end
+  assign a_slice[A_SLICES-1] = a_slice_t'($signed(a[A_W-1-:A_TOP_W]));
+
+  for (genvar slice = 0; slice < B_SLICES - 1; slice++) begin : g_b_low
+    assign b_slice[slice] = b_slice_t'({1'b0, b[slice*B_SLICE_W+:B_SLICE_W]});
+  end
+  assign b_slice[B_SLICES-1] = b_slice_t'($signed(b[B_W-1-:B_TOP_W]));
+
+  // ==========================================================================
+  // Stage 1: partial products of the slices
+  // ==========================================================================
+
+  partial_t partial[A_SLICES][B_SLICES];
+
+  always_ff @(posedge clk) begin
+    for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
+      for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
+        partial[slice_a][slice_b] <= partial_t'(a_slice[slice_a]) * partial_t'(b_slice[slice_b]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: sum of the shifted partial products
+  // ==========================================================================
+
+  product_t sum;
+
+  always_comb begin
+    sum = '0;
+    for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
+      for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
+        sum = sum + (product_t'(partial[slice_a][slice_b])
+            <<< (slice_a * A_SLICE_W + slice_b * B_SLICE_W));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    product <= sum;
+  end
+
+endmodule
