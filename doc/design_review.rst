@@ -175,3 +175,200 @@ following table.
        count.
      - ``top_tic_common_sample``
      - planned
+
+2 Review of the loop, acquisition and time units
+================================================
+
+The loop engine, the acquisition engine, the measurement and time unit and
+the adaptive notches were reviewed after their RTL was written. Concrete
+cases were worked through ``doc/interface.rst`` and, where a fault had to be
+shown, through the RTL of these units and their joins in the scheduler, the
+engines and the top level, and their budgets were recomputed. Rows 15, 17, 19
+and 20 were also run in the simulator, on modified copies of the loop and
+acquisition unit testbenches and on a small testbench of the PPS link and its
+crossing, none of which are kept in the repository. The other rows were worked by hand and have not been
+run. Status reads open while the fault is still in the design.
+
+Each finding is a case that fails on the design as it stands. The findings
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 16 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 15
+     - A search of 2,048 points, one block and eight bins with
+       ``BIN_RECORDS`` set, while the acquisition ring stays full for 6,000
+       cycles. A bin result comes every 1,024 cycles and the peak unit holds
+       only one. The next result overwrites the held one while the ring
+       waits (the unit's own assertion ``a_result_not_lost`` fails twice),
+       so 6 of the 8 bin records reach the ring.
+     - Data corruption
+     - The stream does not start the first frame of bin b + 2 while the
+       result of bin b is held. That result leaves during the first pass of
+       bin b + 1, so one held result is enough, and a ring that keeps up
+       costs no cycle. Section 10.1 of the specification states the wait.
+     - None exists, because the engine testbench keeps the ring ready and
+       the top tests drain it. To be added: ``acq_engine_ring_full``, with
+       the ring held full over several bins.
+     - open
+   * - 16
+     - An epoch of M L = 512 chips at the largest code rate (2^31, 0.5 chip
+       per sample), whose epochs start at block offset 1 with a fraction of
+       2^30. A SLEW of +224 names epoch e. Then s = 0 and R = 512, so the
+       epoch is not lengthened, but the fraction of 0.25 + 0.875 chip
+       carries and the epoch starts at 1.125 chips. It ends after 1,022
+       samples and e + 1 starts at offset 1,023 of the same block, although
+       sections 4.2 and 4.4 promise at least 1,024 samples. The engine finds
+       one boundary per block (the distance in ``kg_corr_prep`` and
+       ``boundary_done_q`` in ``kg_corr_seq``), so the end of e is not split
+       and the dump of e does not sum exactly the samples of e. Any slew with
+       a nonzero fractional part that leaves R at the minimum can do the
+       same, whether from a command, a bump-jump or a Tong step. What the
+       engine does after the missed split was not run.
+     - Data corruption
+     - The epoch is also lengthened when R equals the minimum and s_f is not
+       zero, and so is a first epoch whose remaining length equals the
+       minimum with a nonzero start fraction. Every epoch then spans at
+       least 1,024 samples at the largest code rate. The positioner, the C
+       model and sections 4.7 and 4.9 change together.
+     - None exists, because ``top_channel_slew_wrap`` slews whole chips. To
+       be added: ``top_channel_slew_fraction``, the case above against the
+       C model.
+     - open
+   * - 17
+     - Records of one channel that follow each other in the dump stream. The
+       loop intake holds the head record while its channel is locked, which
+       lasts from the intake of the record before it until that record's
+       write-back about 77 cycles later (126 cycles when it closes a C/N0
+       window). 400 dumps of one channel were taken one every 78.5 cycles,
+       against one every 32 in section 6.1. With a CARRIER_RATE command on
+       every 1,024-sample epoch of 128 L5/E5a channels, a dump and its
+       APPLIED record take up to 110 cycles, or 14,080 of the 14,389 cycles
+       of a block period (98%), where 32 cycles a record would take 8,192
+       (57%).
+     - Target missed
+     - A channel is locked only after a record that closes a C/N0 window,
+       until the close is done. A record taken 32 cycles after the one
+       before it reads the loop state 80 cycles after that record's intake,
+       which is after its write-back, so the intake spacing already orders
+       them.
+     - None exists, because ``loop_throughput`` sends four channels in turn
+       and never meets the lock. To be added: ``loop_same_channel``, with
+       records of one channel back to back.
+     - open
+   * - 18
+     - A channel in tracking mode and a CARRIER_RATE command naming epoch x.
+       The loop update for x, from the dump of x - 2, is overridden by the
+       command (section 6.11). The update for x + 1 comes from the dump of
+       x - 1, which the loop processes before the command's APPLIED record
+       (sections 4.12 and 6.2), so it is worked out from the frequency
+       accumulator as it stood before the command. Epoch x runs at the
+       command's rate, x + 1 at a rate from the old accumulator, and x + 2
+       onward from the command's rate. A CODE_RATE command does the same to
+       the code rate.
+     - Wrong result
+     - A rate command that applies at x also overrides the loop rate of its
+       type at x + 1. The write-back that applies a command rate marks the
+       channel, and the merge at the next boundary drops the loop field of
+       that type. Sections 6.2 and 6.11 and the C model change with it.
+     - None exists. ``top_stage_merge`` checks a command and a loop update
+       on one epoch only. To be added: ``top_loop_rate_command``, which
+       checks the rates and LOOP flags of x and x + 1.
+     - open
+   * - 19
+     - Slot 1 holds a valid 2,048-point spectrum. A spectrum build of slot 1
+       is started, and ABORT follows a few cycles later. The job ends
+       ABORTED from its check states, before the build clears the
+       overlapping slots six cycles after START, so slot 1 keeps the old
+       spectrum. A later search of slot 1 runs and ends DONE, where section
+       10.7 leaves the slot without a spectrum and the search ends
+       SLOT_REFUSED. A timebase restart in those cycles does the same.
+     - Minor
+     - A build that has passed its settings checks still runs its slot
+       check when it is stopped, and unless the check refuses it, the slots
+       it overlaps are cleared as at a build start.
+     - None exists, because ``acq_engine_abort`` stops a build 5,000 cycles
+       in. To be added: ``acq_engine_abort_early``.
+     - open
+   * - 20
+     - A PPS_STEP written among settings writes about 40 core cycles apart
+       (PPS_PERIOD, PPS_FRACTION, the step, PPS_WIDTH, PPS_CTRL and
+       PPS_FRACTION again). The link sends settings ahead of a step and sends
+       them again after each write, and each crossing takes 6 ADC periods,
+       so the step reached the ADC side 32.5 ADC periods after its write,
+       against 16 in section 11.6. An arm is held back in the same way, so
+       a PPS_START written 32 counts ahead can be skipped, which section 11.6
+       rules out. The arm case was not run.
+     - Minor
+     - One transfer carries everything that waits (settings, start and the
+       summed step), so any write reaches the ADC side within two crossings,
+       12 ADC periods.
+     - None exists, because the PPS tests write a step on its own. To be
+       added: ``time_pps_step_behind_settings``.
+     - open
+   * - 21
+     - A channel in Tong mode on an epoch of 512 chips (L = 512, M = 1) with
+       a step of 256 (one chip). Each dismissal slews by s = 1 at e + 2,
+       which leaves R = 511, so epoch e + 2 is lengthened to 1,023 chips. It
+       is the first dump that the counter scores after the dismissal
+       (section 6.8), and it is held against the same
+       ``CH_TONG_THRESHOLD`` as a 512-chip dump. Noise magnitude grows by
+       1.41 and the signal by 2, so with the threshold at three times the
+       noise standard deviation per component the false-alarm rate of that
+       dwell rises from about 1.1% to 10.5%.
+     - Minor
+     - None in the RTL. Section 6.8 states that a whole-chip step on an
+       epoch shorter than the minimum plus the step lengthens the first
+       dwell after each dismissal, so firmware runs Tong search on epochs of
+       at least twice the minimum or sets the threshold for the longer
+       dwell.
+     - None exists, because ``top_loop_tong`` uses 1,023-chip epochs.
+     - open
+   * - 22
+     - Section 10 of ``doc/architecture.rst`` lists the dump queue as a
+       64 x 512 RAM. The queue in the RTL (``kg_sched_dump_queue``) holds
+       two records in flops, so an engine waits for the loop's 32-cycle
+       intake as soon as two records are queued.
+     - Minor
+     - None in the RTL, because the occupancy and overrun targets were
+       measured with the two-entry queue. The memory table is corrected.
+     - ``top_loop_occupancy`` (128 channels tracking on L5/E5a, 58.5% on
+       each engine, no overrun) runs 1 ms epochs. No run uses the shortest
+       epoch.
+     - open
+
+The following cases were worked and showed no fault. A loop update and a
+command on one epoch with the dump ring held keep stream order, and a channel
+stopped, overrun or hit by a restart with a loop update pending waits for the
+stage write, after which a START clears the written mark, so no stale update
+is merged. A tracking channel with ``DUMP_ENABLE`` clear still gets its stage
+write. 128 channels tracking at the shortest L5/E5a epoch give 128 dumps in
+14,389 cycles, or 4,096 cycles of intake (28.5%), and dumps of one channel
+are a block apart and never meet the lock. A ring capture reads at most one
+word in 8 cycles against one written in 112 on L5/E5a, ahead of engine 0, so
+it cannot fall behind. Aborts and restarts in mid-search and mid-build drain
+the path and discard bin results. A search cannot meet a rebuild of its slot,
+because jobs run one at a time. The snapshot port gives a job one cycle in
+four and direct loads the rest. The search budget of 1,343,488 cycles of
+stream, 8,192 of training frame, at most 8,352 in each transform and 8,192
+for the last-bin scan comes to about 1,376,600 cycles (1.95 samples a
+cycle), against 1,376,503 measured by ``acq_engine_throughput``. Saturation
+on a strong peak is flagged as specified and was not shown to move the peak.
+A TIC cannot fall in a block already in an engine, because ``T`` is at least
+``L + 64``, and two TICs 8,192 counts apart never share a block. A full
+measurement ring holds each engine at its next latch record, as section 11.4
+specifies, so every channel overruns after about seven block periods (175 us
+on L5/E5a). An ADC reset aborts pending TICs at the reopening. PPS period
+changes apply from the next edge. The notches were worked with a jammer at
+the band edge, on blanked samples, across a restart and with an enable
+change at a window boundary.
+
+The CORDIC, filter and C/N0 arithmetic, the FFT arithmetic, the event
+tagger and the snapshot transfer jobs were not reviewed.
