@@ -37,17 +37,22 @@ specified in ``doc/interface.rst``, and this document does not repeat them.
    * - Interference mitigation
      - ``mitig``
      - core
-     - Pulse blanker, two adaptive notches per sub-band, 4-bit requantizer,
-       power and blanking statistics
+     - Pulse blanker, two adaptive notches per sub-band on one shared
+       datapath, 4-bit requantizer, window statistics
    * - Sample rings
      - ``ring``
      - core
      - One ring per sub-band, copied per engine, block tags and read ports
+   * - Command queue
+     - ``cmdq``
+     - core
+     - 256-entry queue with one list per channel, entry checks, status
+       records, command stage answers
    * - Context store and scheduler
      - ``sched``
      - core
-     - Channel contexts, command queue and stages, slew positioner, block
-       dispatch, ownership, TIC pending vectors
+     - Channel contexts and stages, slew positioner, block pick and
+       dispatch, ownership, dump queue, TIC progress toward the time unit
    * - Replica generator
      - ``replica``
      - core
@@ -55,7 +60,8 @@ specified in ``doc/interface.rst``, and this document does not repeat them.
    * - Code memory
      - ``codemem``
      - core
-     - 512-Kbit code RAM shared by the replica generators and DMA loads
+     - 512-Kbit code RAM shared by the replica generators, the acquisition
+       replica and DMA loads
    * - Correlator engine
      - ``corr``
      - core
@@ -65,16 +71,18 @@ specified in ``doc/interface.rst``, and this document does not repeat them.
      - ``loop``
      - core
      - CORDIC discriminators, loop filters, C/N0 and lock detection,
-       bump-jump monitor, Tong search, bypass
+       bump-jump monitor, Tong search and bypass, on the dump stream
    * - Acquisition engine
      - ``acq``
      - core
-     - Capture mixer and decimator, snapshot RAM, forward and inverse FFTs,
-       spectrum cache, noncoherent accumulation, peak search
+     - Capture mixer and decimator, snapshot RAM, Doppler mixer, forward
+       and inverse transforms, spectrum cache, noncoherent accumulation,
+       peak search, snapshot transfers
    * - Measurement and time
      - ``time``
      - ADC and core
-     - TIC generation, event tags, PPS with quantization error
+     - TIC generation, pending channels, measurement ring records, event
+       tags, PPS with quantization error
    * - DMA
      - ``dma``
      - core
@@ -126,22 +134,30 @@ table.
      - ``kg_cdc_handshake``
      - ADC to core
      - Receiver count of the first sample after a restart (64 bits)
-   * - Event tags
-     - ``kg_async_fifo``
-     - ADC to core
-     - Receiver count of each event edge, 8 entries
-   * - PPS edges
-     - ``kg_cdc_handshake``
-     - ADC to core
-     - Receiver count and quantization error of each edge
    * - AGC words
      - ``kg_cdc_handshake``
      - core to ADC
      - Two 8-bit gain words
-   * - PPS settings
+   * - Event tags
+     - ``kg_async_fifo``
+     - ADC to core
+     - Receiver count and number of each event edge, 8 entries
+   * - PPS records
+     - ``kg_async_fifo``
+     - ADC to core
+     - Count, quantization error and number of each edge, 2 entries
+   * - PPS commands
      - ``kg_cdc_handshake``
      - core to ADC
-     - Period, fraction, phase step and pulse width
+     - Settings (enable, period, fraction, width), arm, disarm and step
+   * - Dropped counts
+     - ``kg_cdc_handshake``
+     - ADC to core
+     - Dropped event and PPS records, both 16-bit counts
+   * - Settings and counts wanted
+     - ``kg_sync2``
+     - both
+     - Level raised by a side that lost its copy in its own reset
 
 The core clock is 7.03 times the ADC clock. The core side empties the sample
 FIFO much faster than it fills, and the FIFO depth covers only the
@@ -178,14 +194,59 @@ index does not depend on reset history.
 3.3 Mitigation
 --------------
 
-Each sub-band has a chain of pulse blanker, first notch, second notch
-and requantizer, in that order. The blanker zeroes a sample whose magnitude
-estimate exceeds a threshold, and the samples of the hold count after it.
-Each notch is a complex first-order adaptive notch whose centre tracks the
-strongest narrowband component by a sign-gradient update. The requantizer
-maps each component to a 4-bit signed value with a fixed or adaptive scale.
-Power before and after mitigation, blanking counts and notch frequencies are
-latched once per window for firmware.
+Each sub-band has its own chain (``kg_mitig_band``) of pulse blanker,
+adaptive notches and requantizer, in that order. The blanker zeroes a
+sample whose magnitude estimate exceeds a threshold, and the samples of the
+hold count after it. The requantizer maps each component to a 4-bit signed
+value with a fixed or adaptive scale. Power before and after mitigation,
+blanking counts, the scale and the notch frequencies are latched once per
+window of 1,024 samples for firmware.
+
+The two notches of a sub-band work side by side on the blanker output, not
+one after the other. Each notch holds a phase, a frequency and a complex
+tone amplitude, and subtracts its tone estimate from the sample. Both adapt
+on one shared error signal, the output ``y = x - r_0 - r_1``. The amplitude
+moves toward the tone left in ``y``, and the frequency moves by a
+sign-gradient step of ``2^SHIFT`` toward the strongest narrowband component
+near it. The two notches start a quarter of the sample rate above and below
+the band centre, because two notches that see the same error and start alike
+would move together.
+
+Both notches of a sub-band share one datapath (``kg_mitig_notch``). A sample
+is worked in twelve steps, counted from the cycle it is accepted, as in the
+following table. Notch 1 follows notch 0 one step behind through the shared
+multipliers, and every multiply takes registered operands and two pipeline
+stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Steps
+     - Work
+   * - 0
+     - Output ``y`` formed from the tone estimates prepared for this sample
+   * - 1 and 2
+     - Phase advance by the frequency, carry-split in two halves
+   * - 1 to 5
+     - Error and gradient products, notch 0 then notch 1
+   * - 3 to 5
+     - Table read and quadrant fold of the new phase
+   * - 5
+     - Output leaves for the requantizer
+   * - 5 to 7
+     - Amplitude and frequency updates, carry-split
+   * - 7 to 11
+     - Tone estimates for the next sample, notch 0 then notch 1
+
+Sub-band samples arrive at least 12 core cycles apart, because the ADC period
+is at least six core cycles and the fastest sub-band (L5/E5a) is decimated by
+two. The steps of two samples therefore never overlap, and the notch holds
+one sample rather than a pipeline of them. The output waits until step 5 so
+that the frequencies of a window are settled before its last sample reaches
+the window statistics. The sine and cosine come from a quarter-wave table of
+256 entries, a constant package written by ``kg_mitig_notch_table_gen.py``.
+With both notches disabled the chain passes the blanker output unchanged.
 
 3.4 Sample rings
 ----------------
@@ -212,6 +273,58 @@ bounded by the sub-band rate.
 
 4 Channel processing
 ====================
+
+The channel path is split into three units. The command queue (``cmdq``)
+takes pushes, checks them and answers the scheduler's stage requests. The
+scheduler (``sched``) holds the contexts, picks and dispatches blocks and
+merges the records toward the loop engine. The engines (``corr``, each with
+a ``replica`` generator) correlate. The modules are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Modules
+     - Job
+   * - ``kg_cmdq``, ``kg_cmdq_links``
+     - Queue RAM, one linked list per channel and the free list
+   * - ``kg_cmdq_push``, ``kg_cmdq_starts``, ``kg_cmdq_status``,
+       ``kg_cmdq_flags``
+     - Full test and entry checks, STARTs queued and presented, status
+       records, per-channel flags
+   * - ``kg_sched_context``, ``kg_sched_context_ram``
+     - The six context RAMs, each with a read address register per group of
+       macros
+   * - ``kg_sched_pick``, ``kg_sched_flags``, ``kg_sched_bands``
+     - Ready vector, two-class pick, per-channel flags, ring state by
+       sub-band
+   * - ``kg_sched_dispatch``, ``kg_sched_merge``
+     - Block check, stage merge and dispatch registers
+   * - ``kg_sched_writeback``
+     - Write-back arbitration and the stage requests that follow it
+   * - ``kg_sched_control``, ``kg_sched_positioner``
+     - Start, stop and slew sequencing, LFSR positioning
+   * - ``kg_sched_window``
+     - Channel window access to the context store
+   * - ``kg_sched_records``, ``kg_sched_dump_queue``
+     - Ordered dump queue, its sideband and the loop engine's copy of the
+       configuration
+   * - ``kg_sched_tic``
+     - TIC latch records and channel progress toward the time unit
+   * - ``kg_sched_status``, ``kg_sched_occupancy``
+     - Counters, status word and engine busy counts
+   * - ``kg_corr_jobs``, ``kg_corr_prep``
+     - Two job slots, the next prepared while the current one runs
+   * - ``kg_corr_seq``, ``kg_corr_read``
+     - Pass sequencer with the epoch split, block word reads and slot check
+   * - ``kg_corr_nco``, ``kg_corr_trig``, ``kg_corr_mac``
+     - Code and carrier phases per lane, 64-phase sine and cosine,
+       wipe-off, tap products and accumulators
+   * - ``kg_corr_output``
+     - Dump and TIC latch records, and the write-back
+   * - ``kg_replica``, ``kg_replica_source``, ``kg_replica_window``
+     - Code sources, chip window and tap replicas
 
 4.1 Blocks and ownership
 ------------------------
@@ -240,7 +353,7 @@ engine's end-of-block tag check fails.
 -----------------
 
 The context is split by writer, because the RAMs have no write mask. The
-following table lists the four context RAMs.
+following table lists the six context RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -261,17 +374,26 @@ following table lists the four context RAMs.
    * - Command stage
      - Fields for the next epoch boundary, each with a valid bit, and the
        epoch they name
-     - Command unit only
+     - Command queue only
    * - Loop stage
      - Rates, slew, mode and bandwidth entry for a named epoch, each with a
        valid bit
      - Loop engine only
+   * - Command slew position
+     - LFSR states and chip position after a staged command slew
+     - Positioner, for the command stage
+   * - Loop slew position
+     - LFSR states and chip position after a staged loop slew
+     - Positioner, for the loop stage
 
 The two stages are merged when the block is dispatched, with a fixed
 precedence. Command fields override loop fields, and loop fields apply only
 when the mode of the epoch, after its commands, is tracking or Tong search.
 Each engine prefetches the context of its next dispatch while it works on
-the current block, so the RAM latency is hidden.
+the current block, so the RAM latency is hidden. A context RAM is built of
+groups of 64-bit macro columns, four to a group at 128 channels, and each
+group has its own copy of the read address register, which keeps the
+address fan-out to each group small.
 
 4.3 Correlator engine
 ---------------------
@@ -297,7 +419,7 @@ the lanes before the boundary under the old epoch's state and then dumps the
 accumulators. The second pass enables the remaining lanes under the new
 epoch's state, with the staged update applied. The carrier phase of the
 boundary lane, whole cycles included, is the starting point of the second
-pass, so no carry is lost at the split. The split costs one cycle per epoch.
+pass, so no carry is lost at the split.
 
 The largest code rate is 0.5 chip per sample on L1/E1 and L5/E5a and 0.25
 chip per sample on G1. The minimum epoch is 512 chips on L1/E1 and L5/E5a and
@@ -312,7 +434,8 @@ samples correlated in the epoch.
 4.4 Replica generator
 ---------------------
 
-Each engine has one replica generator and the acquisition engine has another.
+Each engine has one replica generator, and the acquisition engine has a
+simpler one of its own for spectrum builds (section 6.3).
 Each component (pilot and data) takes its primary code from a pair of
 programmable LFSRs (up to 14 stages and 16,383 chips) or from the code
 memory. A secondary code of up to 128 chips per component is one code-memory
@@ -332,10 +455,11 @@ without waiting for code words.
 ------------
 
 The command queue holds 256 entries in one RAM, linked into one list per
-channel, with a free list. A command that fails a check on entry is rejected
-at once, and a push into a full queue is refused with SLVERR and counted.
+channel, with a free list. A push into a full queue is refused with SLVERR
+and counted, before any other check. A command that fails a check on entry
+is rejected at once with a status record.
 
-Before a channel is dispatched, the command unit moves each queued command
+Before a channel is dispatched, the command queue moves each queued command
 that names the channel's next epoch into its command stage. The engine
 applies the stage at the split group, all fields together. A command whose
 epoch has already begun, or whose block was dispatched before the command
@@ -343,7 +467,7 @@ reached the stage, ends as late. Each command ends in one status record. A
 command that names an epoch at least two epochs ahead of the channel's
 current epoch when it is pushed is never late.
 
-When a channel stops for any reason, the command unit retires each of its
+When a channel stops for any reason, the command queue retires each of its
 queued commands with the status STOPPED and frees the entries. The
 epoch-order check restarts with each START. A START names the start sample,
 and the phases and rates at that sample come from the configuration. Handover
@@ -370,108 +494,479 @@ steps a copy of the initial LFSR states sixteen chips per cycle (at most
 engine loads the result at the split group. A memory code needs no
 positioning.
 
+4.7 Dump queue and sideband
+---------------------------
+
+The dump queue (``kg_sched_dump_queue``) merges the records of the engines,
+the status records of the command queue and the channel-stop records of the
+start and stop sequencer into one ordered stream toward the loop engine. It
+takes one record a cycle by round robin and holds two. A record enters the
+queue in the cycle its source handshake completes, so the queue order is the
+handshake order, and a channel's dumps keep their order because a channel is
+released only after its dumps have entered.
+
+Each record carries the sideband in the following table on
+``kg_if_dump``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Meaning
+   * - ``mode``
+     - Loop mode in force at the dump's epoch. It is the channel's mode when
+       the dump enters the queue, because the write-back of its block, which
+       can change the mode, follows the dump. Other records carry open.
+   * - ``ring``
+     - The record goes on to the dump ring. An engine marks each dump of a
+       channel with ``DUMP_ENABLE`` clear in a reserved flag bit, and the
+       scheduler turns the mark into a clear ring bit and clears the flag
+       bit, so the loop engine still sees every dump.
+
+TIC latch records leave the engine queues in ``kg_sched_tic`` before the
+dump queue and never reach the dump ring (section 7.2).
+
+4.8 TIC interface
+-----------------
+
+The scheduler and the time unit exchange the TIC state over ``kg_if_tic``,
+whose signals are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Signals
+     - Source
+     - Meaning
+   * - ``slot_valid``, ``slot_count``, ``pending``
+     - time unit
+     - The two TIC slots: set, count ``T`` and the vector of pending
+       channels of each
+   * - ``active``
+     - scheduler
+     - Channels whose START is accepted and that are not idle again
+   * - ``ahead``
+     - scheduler
+     - Active channels, not held, whose next block is not complete yet
+   * - ``band``
+     - scheduler
+     - Sub-band of each channel
+   * - ``resolve_valid``, ``resolve_channel``, ``resolve_latched``,
+       ``resolve_next``
+     - scheduler
+     - One committed write-back, whether its block latched a TIC, and the
+       channel's next uncorrelated sample
+   * - ``stop_valid``, ``stop_channel``, ``stop_next``
+     - scheduler
+     - A channel stopped, for any reason, and its next uncorrelated sample
+
+At dispatch the scheduler reads the channel's pending bits of both slots and
+hands them to the engine with the block. The engine latches on the lane that
+holds the TIC sample. Because two TICs are at least 8,192 counts apart, no
+block holds two TIC samples, and one latch per dispatch is enough. A
+write-back is reported in the cycle after it is committed, which is no later
+than the cycle in which its channel can first show ``ahead``. An overrun
+write-back without a latch is left to the stop that follows it.
+
 5 Loop engine
 =============
 
-Dumps leave the engines through one ordered queue into the loop engine and
-then to the DMA. For a channel in tracking mode, the loop engine computes the
-rates for epoch ``e + 2`` from the dump of epoch ``e`` and writes them to the
-loop stage. A channel with a pending loop update is not dispatched, and the
-merge rule of section 4.2 decides between loop and command fields. The
-result does not depend on how the engines are timed. The engine sustains one
-dump every 32 cycles.
+5.1 Place on the record stream
+------------------------------
 
-One pipelined CORDIC serves all discriminators, in circular vectoring mode
-for the four-quadrant arctangent and magnitude and in linear mode for
-division. The discriminators are the Costas and four-quadrant PLL, the FLL
-cross-dot and the normalized early-minus-late DLL. The carrier loop is a
-third-order PLL aided by a second-order FLL, and the code loop is a DLL aided
-by the carrier rate times the channel's code-to-carrier ratio. Coefficients
-come from a firmware table of bandwidth entries, chosen by the C/N0 estimate.
-The lock detectors are a PLL phase-lock indicator and a C/N0 threshold.
+The loop engine (``kg_loop``) sits between the scheduler's dump queue and
+the dump ring writer. Every record of the stream passes through it in order:
+dumps, command status records and channel-stop records. It processes the
+dumps, keeps each channel's loop state from the records, writes updates into
+the loop stage of the scheduler, and passes every record on in the order it
+arrived. A dump leaves with its PHASE_LOCK flag set from the phase-lock
+detector. A record whose ring bit is clear (section 4.7) leaves without a
+transfer, after it has been processed like any other.
 
-The bump-jump monitor counts epochs in which the very-early or very-late
-magnitude exceeds the prompt magnitude, and at its limit it stages a slew of
-that tap's offset. Tong-search mode replaces the loops by a Tong counter on
-prompt power. On detection it switches the channel to tracking. On dismissal
-it stages a slew of the programmed step. Bypass mode leaves the rates to
-firmware commands, for external vector tracking.
+The state of a channel is one row of the loop state RAM. It is set up by the
+APPLIED status record of the channel's START, from the loop engine's own
+copy of the channel's configuration words, which the scheduler writes into
+the loop configuration RAM with every channel-window write. The APPLIED
+records of CARRIER_RATE, CODE_RATE, TAP_OFFSETS and BANDWIDTH change the
+state, and a channel-stop record clears the channel's lock flags. Other
+records leave the state as it is. Status records sit in the stream between
+the dumps of the epochs before and after the one they name, so a command
+that names epoch ``x`` changes the state after the dump of ``x - 1`` is
+processed and before the dump of ``x``. The ``CH_STATE`` fields of the loop
+(C/N0, both locks, bandwidth entry) are flops, one set per channel.
 
-A slew from the loop engine is staged for epoch ``e + 2`` while epoch
-``e + 1`` is already running, so the dump of ``e + 1`` still comes from the
-old code position. The staged slew carries the number of the epoch
-it applies to, which is the first epoch that runs wholly after it, and the
-loop state keeps that number. After a dismissal the Tong counter ignores the
-dumps of all earlier epochs.
+The mode of a dump comes with it on the sideband, so the loop engine keeps
+no copy of the channel's mode. It keeps the mode of the channel's previous
+dump, and a dump whose mode differs, or the first dump after a START,
+enters its mode. Every dump runs the discriminators, the C/N0 estimator and
+the lock detectors. A dump in tracking mode also runs the loop filters and
+the bump-jump monitor, and a dump in Tong mode runs the Tong counter.
+
+5.2 Pipeline
+------------
+
+A record passes the stages in the following table. The CORDIC and the close
+unit can hold parts of two records, but records enter at least 32 cycles
+apart, so no two records ever meet at the input of a stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Stage
+     - Module
+     - Work
+   * - Intake
+     - ``kg_loop``
+     - Record into one of four slots. The channel's state, configuration
+       and status are read two cycles before the discriminator results are
+       due.
+   * - Discriminators
+     - ``kg_loop_discriminator``, ``kg_loop_cordic``
+     - Five vectorings (P, VE, E, L and VL) issued on consecutive cycles
+       into one CORDIC, then the early-minus-late division in linear mode
+       once the late magnitude is out. Results come 50 cycles after intake.
+   * - Filters
+     - ``kg_loop_filter``, ``kg_loop_multiply``
+     - Carrier and code loops in 27 cycles on one shared two-stage
+       multiplier, with 48-bit sums split into halves
+   * - C/N0 and locks
+     - ``kg_loop_cn0``
+     - Window sums of the prompt magnitude and the phase-lock metric
+   * - Modes
+     - ``kg_loop_mode``
+     - Tong counter, bump-jump counters and the hold-off epoch
+   * - Write-back
+     - ``kg_loop_writeback``
+     - New state row, status, and the stage update for epoch ``e + 2``
+   * - Window close
+     - ``kg_loop_close``
+     - At the 32nd dump of a window: ``2 S2^2 - 32 S4``, square root two
+       bits a step, logarithms, estimate in dB-Hz and bandwidth switch, in
+       about 50 more cycles
+
+The CORDIC is one pipeline of 22 stages. The first stages turn a vector in
+the left half-plane by half a cycle and bring the larger component to
+[2^31, 2^32), 16 stages iterate, and the last ones round the phase and the
+magnitude. The same stages run the linear-mode division. The angle table is
+the constant table of section 6.3 of the specification.
+
+The carrier loop is a third-order PLL aided by a second-order FLL, and the
+code loop is a DLL of first or second order aided by the carrier rate times
+the channel's code-to-carrier ratio. The coefficients come from the entry of
+the bandwidth table that the channel uses, and the C/N0 window switches the
+entry. The bump-jump monitor counts epochs in which the very-early or
+very-late magnitude exceeds the prompt magnitude, and at its limit it stages
+a slew of that tap's offset. Tong-search mode replaces the loops by a Tong
+counter on prompt power. On detection it stages the switch to tracking, and
+on dismissal a slew of the programmed step. A slew staged from the dump of
+``e`` applies at ``e + 2`` while ``e + 1`` is already running. The loop
+state therefore keeps the epoch ``e + 2`` as a hold-off, and the Tong
+counter and the bump-jump monitor ignore the dumps of earlier epochs.
+Bypass mode leaves the rates to firmware commands, for external vector
+tracking.
+
+5.3 Rate and interlock
+----------------------
+
+The intake takes at most one record every 32 cycles, of any kind and for
+all channels together. No two records then compete for the CORDIC, the
+filter multiplier or the close unit, and none of them needs arbitration. Four
+slots hold a record from its intake until both the record and its stage
+write have left, and they leave in intake order.
+
+A record is not taken while an earlier record of the same channel is still
+in the engine, from its intake until its state is written back, or until
+its C/N0 window close is done. The waiting record stays at the head of the
+stream, so the interlock also holds back records of other channels behind
+it. The interlock lets every record read the state that the record before
+it wrote, without a bypass.
+
+5.4 Loop updates in the scheduler
+---------------------------------
+
+When a dump of a channel in tracking or Tong mode enters the dump queue, the
+scheduler sets the channel's loop-pending bit. Every such dump ends in
+exactly one loop stage write, which is empty when the dump gives no update,
+and that write clears the bit. A channel with its loop-pending bit set is
+neither picked for dispatch nor stopped. Its next block therefore always
+sees the update of its newest dump, and no stop overtakes a stage write. The
+scheduler takes a loop stage write in every cycle out of reset.
+
+A loop-written bit, cleared by the START, marks that the loop stage holds a
+write of the channel's present run. At dispatch the loop fields apply only
+when that bit is set, the stage names the epoch that is starting, and the
+mode of that epoch after its commands is tracking or Tong. A loop slew is
+positioned by the slew positioner into the loop slew RAM, and the channel is
+not ready until that is done.
 
 6 Acquisition engine
 ====================
 
-The acquisition engine captures samples into the snapshot RAM and searches
-them. The snapshot holds four times the largest FFT (65,536 samples in the
-default build). The capture source is a sub-band ring through the
-acquisition read port, or the raw ADC codes. For a search, the capture passes
-through a programmable 32-bit mixer and a fractional integrate-and-dump
-decimator, so that ``N`` samples span the coherent interval. A snapshot can
-also be written to the snapshot ring or loaded from memory.
+6.1 Jobs
+--------
 
-A search runs one Doppler bin after another from the firmware Doppler list.
-For each bin and each of ``K`` noncoherent blocks, the stream runs at two
-samples per cycle through the Doppler mixer, the forward FFT (decimation in
-frequency, bit-reversed output), the product with the conjugate code
-spectrum (stored in bit-reversed order), the inverse FFT (decimation in time,
-natural output), the squared magnitude and the accumulator. The forward and
-inverse FFTs are separate radix-2^2 pipelines, so frames follow each other
-without gaps. ``N`` is any power of two from 1,024 to the built maximum.
+The acquisition engine (``kg_acq``) runs one job at a time, started by
+firmware. The settings are registered at the start and checked in the next
+cycle, and a job that fails a check ends at once with its final record. The
+jobs are listed in the following table.
 
-Block floating point works per frame. Each radix-2^2 stage pair scales by a
-shift chosen from the peak magnitude that the previous frame reached at that
-point, and the frame's exponent travels with it. A value that still
-overflows saturates and sets a flag in the result. A training frame, which is
-discarded, sets the shifts at the start of a job. Frames are aligned to a
-common exponent before they are accumulated.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
 
-The accumulator holds ``N`` 32-bit cells in two banks by pair index. The
-read-modify-write distance is odd, and a read and a write do not meet in one
-bank. The maximum of a bin is found during its last accumulation pass. Its
-second peak (the largest cell more than a programmed window from the maximum,
-circularly) and its noise floor (the mean of the other cells) are found while
-the first pass of the next bin reads the same cells. Only the last bin needs
-a separate scan. The engine writes a record per bin if enabled, and a summary
-record for the job.
+   * - Job
+     - Reads
+     - Writes
+   * - Capture
+     - A sub-band ring through the acquisition read port, or the raw ADC
+       codes from ingest
+     - Snapshot words, direct or decimated, then a job record
+   * - Search
+     - Snapshot, Doppler list, one spectrum cache slot
+     - Bin records if enabled, then a summary record
+   * - Spectrum build
+     - ``ACQ_CODE``, and the code memory for a memory code
+     - One spectrum cache slot, then a job record
+   * - Snapshot to memory
+     - Snapshot
+     - 256-byte records on the snapshot ring, then a job record
+   * - Snapshot from memory
+     - Memory, through the DMA load engine with the job's own settings
+     - Snapshot words, then a job record
 
-The spectrum cache holds 32,768 points (two spectra of 16,384 points, or more
-smaller ones) of 8-bit I and Q with one exponent per spectrum. A
-spectrum-build job runs the acquisition replica generator at the decimated
-rate through the forward FFT twice, first to find the exponent and then to
-store the spectrum.
+A snapshot-from-memory job waits for a firmware load that is running, and
+a firmware start in the cycle the job starts its own load is lost, as a
+start while the load engine is busy. An abort or a timebase restart stops
+the stream at the end of the frame in progress. The frames already in the
+search path run out, and the path is cleared once both transforms are idle
+and no replica frame is left.
+
+6.2 Capture and snapshot
+------------------------
+
+The snapshot RAM holds ``4 FFT_MAX_POINTS`` samples of 8 bits as words of
+eight samples in one single-port RAM (8,192 x 64 in the default build). The
+running job owns one access in every four cycles, for a capture write, a
+search read or a snapshot-to-memory read. Loads from memory, direct or by a
+job, use the other three, and write each 16-sample beat as two halves.
+
+A ring capture reads whole blocks in order through the acquisition read
+port of engine 0's ring copy, each after it has completed, at most one word
+every eight cycles. It checks the slot tag after the last word of each block
+as the engines do, and a failed check ends the capture with the status
+OVERRUN. A raw capture takes every sample that ingest delivers after the
+start.
+
+Decimation is done at capture time. A decimating capture runs every input
+sample through the capture mixer and the fractional integrate-and-dump
+decimator (``kg_acq_decim``) as it arrives, and requantizes each output to
+4-bit I and Q. The snapshot thus holds the decimated samples, and a search
+reads them as they are. The mixer NCO is carry-split, and its products take
+two stages. Captured samples are packed into words of eight, which come at
+least eight cycles apart against a job slot every four, so one holding
+register is enough.
+
+6.3 Search path
+---------------
+
+A search streams frames of ``N`` samples at two samples a cycle, with no gap
+between frames, through the units in the following table. Frames travel on
+``kg_if_acq_frame``, which has no ready signal, and carry their exponent,
+training mark, saturation flag and a tag with the bin and the first and last
+block of the bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Unit
+     - Work
+   * - ``kg_acq_control_stream``
+     - Reads one snapshot word every four cycles and sends the training
+       frame, then ``K`` blocks for each bin of the Doppler list
+   * - ``kg_acq_doppler``
+     - Doppler mixer with the bin's frequency word, carry-split phase,
+       two-stage products
+   * - ``kg_acq_fft_forward``
+     - Forward transform, natural in, bit-reversed out (section 6.4)
+   * - ``kg_acq_spectrum``
+     - Product with the conjugate of the cached spectrum, one cache word of
+       four points every two cycles
+   * - ``kg_acq_fft_inverse``
+     - Inverse transform, bit-reversed in, natural out
+   * - ``kg_acq_power``
+     - Squared magnitude of both points, exponent doubled
+   * - ``kg_acq_accum``
+     - Noncoherent accumulation with exponent alignment (section 6.6)
+   * - ``kg_acq_peak``
+     - Peak, second peak, noise floor and best bin
+   * - ``kg_acq_records``
+     - Bin, summary and job records toward the acquisition ring
+
+A spectrum build feeds the forward transform from the acquisition replica
+(``kg_acq_replica``) instead. It makes the pilot code of ``ACQ_CODE`` at
+``M L / N`` chips per sample, two samples a cycle, from LFSRs or from
+code-memory words fetched ahead into a buffer. The transform output goes to
+``kg_acq_spectrum_build``, which finds the slot exponent from the first
+frame and stores the second.
+
+6.4 Transforms
+--------------
+
+The forward and inverse transforms are separate pipelines, so a frame can
+enter each of them in the cycle after the one before it. Each takes two
+points a cycle and carries them in two lanes. The forward input pairs the
+even and odd samples, ``x(2t)`` in lane 0 and ``x(2t + 1)`` in lane 1, so
+each lane holds an ``N / 2``-point sequence.
+
+Each lane is a radix-2^2 pipeline of single-path delay-feedback stages. A
+radix-2 stage ``d`` keeps a delay line of ``2^d`` positions and takes a
+butterfly on positions ``p`` and ``p + 2^d``. The two lanes share each delay
+line as one 64-bit word. Stages are grouped in pairs (``2g + 1`` and
+``2g``) with the rotation by ``-j`` between them, a scaling stage in front of
+each pair and a twiddle multiplier after each pair from ``g = 1`` up. A
+combining stage then scales both lanes, turns lane 1 by its twiddle and
+takes the butterfly across the lanes. It gives ``X(k)`` and ``X(k + N / 2)``
+with ``k = r'(p)`` in the same cycle, so the forward output is bit-reversed
+in pairs. The spectrum cache stores the points in that order, and the
+inverse transform takes them so. It mirrors the forward transform, with the
+combining stage first and the pairs from the shortest delay up, and its
+output pairs ``y(2t)`` and ``y(2t + 1)`` are the two accumulator cells of
+cycle ``t``.
+
+A transform of fewer than ``FFT_MAX_POINTS`` points bypasses its longest
+stages. A frame of a new size enters only an idle transform, and is a
+training frame. Delay lines of 128 positions and more are one-read
+one-write RAMs, shorter ones flops. The twiddle table is an octant table of
+2,049 entries, a constant package written by ``kg_acq_fft_twiddle_gen.py``,
+and each twiddle is a complex multiply of two stages. A frame leaves a
+transform at most ``N / 2 + 160`` cycles after it enters.
+
+6.5 Block floating point
+------------------------
+
+Each transform has ``K + 1`` scaling stages, with ``K = floor(log2 N / 2)``.
+Each stage shifts every point of a frame right by 0, 1 or 2 with rounding
+to even. The shift is chosen from the level that the frame before reached
+at the same stage, aiming at 13 bits after the shift, which leaves room for
+the growth of the two radix-2 stages that follow. A training frame takes the
+largest shift at every stage, and its result is discarded. The frame's
+exponent travels with it and grows by each shift. A value that still
+overflows is limited and marks the frame saturated. The product with the
+cached spectrum adds the slot exponent and 8, and the power doubles the
+exponent.
+
+6.6 Accumulation and peaks
+--------------------------
+
+The accumulator holds ``N`` cells of 32 bits in two single-port banks of
+``FFT_MAX_POINTS / 4`` words of 64 bits, a word holding the two cells of one
+cycle. Pair ``t`` sits in bank ``t[0]`` at word ``t >> 1``. The write of a
+pair trails its read by five frame cycles, an odd distance, so in every
+cycle the read and the write fall in different banks and each bank needs
+one port. The first block of a bin sets the bin's exponent. Each later block
+aligns the cells and the new powers to the larger exponent and adds them with
+saturation.
+
+The peak of a bin is found during the pass of its last block. Its second
+peak and noise floor need the peak, so they are found by a scan that reads
+the same cells while the first block of the next bin overwrites them. The
+scan runs two cycles behind the accumulator. Only the last bin of a job
+needs a pass of its own (``N / 2`` cycles). A cell within the exclusion
+window of the peak is replaced in the noise sum by the cell half a block
+away, so the mean is a shift by ``log2 N``. The best bin is found by
+comparing the peaks on the common power scale exactly.
+
+6.7 Spectrum cache
+------------------
+
+The spectrum cache holds ``2 FFT_MAX_POINTS`` points of 8-bit I and Q, four
+points a word (8,192 x 64 in the default build). Slot ``s`` of size ``N``
+holds points ``s N`` to ``(s + 1) N - 1``. A table of 16 slot numbers keeps
+a valid bit, the size and the exponent of each. A build first clears every
+slot that shares a point with the one it writes, and sets the valid bit of
+its own slot after the second frame is stored. A search reads and a build
+writes, never both in one job, so the RAM has one port.
+
+6.8 Records
+-----------
+
+A search writes one bin record per bin when ``BIN_RECORDS`` is set and a
+summary record at its end. Every other job ends with a job record. The
+records unit takes every bin result, also with bin records off, so the
+search path never waits on it. The final record is held until the ring
+writer takes it, and ``BUSY`` clears then.
 
 7 Measurement and time
 ======================
 
-A TIC is a receiver count ``T``, periodic or set by firmware, and later than
-the newest sample already captured. ``T`` is rounded up to a multiple of
-8 before it is distributed. Each sub-band then has a sample at ``T`` itself,
-sample ``T / D_b``, and the records report the rounded count. Channels on
-different sub-bands latch at one instant, although each is processed at a
-different time.
+The measurement and time unit (``kg_time``) has a core half and an ADC half.
+The core half sets TICs, tracks the channels pending on them and writes
+every record of the measurement ring. The ADC half tags the event input and
+runs the PPS generator on the receiver count.
 
-The pending vector of a TIC holds the active channels whose start sample is
-at or before their sub-band's TIC sample. Each engine compares the groups it
-processes with the pending TIC. On the lane that holds the TIC sample, it
-latches the code phase, the carrier phase with its whole-cycle count, and
-both rates, as they stand at that sample before it is correlated, and sends
-a measurement record. A bit is cleared when its channel latches, or when the
-channel stops first, which sends a 'not latched' record. A completion record
-follows when the vector is empty. Two TICs can be pending at once.
+7.1 TIC generation
+------------------
 
-The event input is synchronized in the ADC domain and tagged with the
-receiver count less the fixed synchronizer delay. The tags cross through a
-small asynchronous FIFO to the measurement ring. The PPS generator runs in
-the ADC domain on the receiver count. Its period of whole ticks and a 32-bit
-fraction, its one-shot phase step and its pulse width are set by firmware
-through handshake crossings. The quantization-error word gives the fraction
-of a tick by which the edge is late, and it is valid before the edge.
+A TIC is a receiver count ``T`` that is a multiple of 8, so every sub-band
+has a sample exactly at it, with index ``T / D_b``. Channels on different
+sub-bands thus latch at one instant, although each is processed at a
+different time. Two TICs are at least 8,192 counts apart (one G1 block), so
+no block of any sub-band holds the samples of two TICs. ``kg_time_tic`` sets
+a TIC from ``TIC_NOW`` or from the armed count, moved by this spacing rule
+and placed at least 64 counts after the newest sample received. The 64-bit
+sums and compares are split into halves over two cycles. The unit has two
+slots, and a TIC that would be set while both are busy is refused.
+
+7.2 Pending channels and latch records
+--------------------------------------
+
+When a TIC is set, ``kg_time_pending`` takes the active channels as its
+pending vector. It then drops each channel that proves to start after the
+TIC sample: one whose write-back reports no latch and a next sample past the
+TIC sample, and one still waiting for a block that holds or follows the TIC
+sample. A write-back that latched clears the channel's bit for the oldest
+TIC it is pending on. A channel that stops before its TIC sample owes a 'not
+latched' record. Each event is compared with the TIC sample of both slots
+over two cycles and applied in the third. The TIC completes when its vector
+is empty, the core has received sample ``T`` and the completion of the TIC
+before it is written.
+
+The engines make the latch records. ``kg_sched_tic`` splits them off the
+engine record queues, serving the lowest engine first, and hands them to the
+time unit, so they never reach the dump ring. The record merge
+(``kg_time_merge``) matches each latch record to its slot by ``T``, fills in
+the TIC number, and drops a record whose TIC is no longer live. It builds the
+'not latched' records from the owed bits, and orders the records of the
+measurement ring: completions first, then a timebase record once the TICs
+its restart aborted are out, and event tags and PPS records ahead of the
+bursts of latch records, because their FIFOs are small. The merge takes a
+latch record only into an empty register, so no path runs from the ring back
+into the engines. A full measurement ring therefore holds the latch records
+and, through them, the engines.
+
+7.3 Events and PPS
+------------------
+
+The event input passes a two-flop synchronizer in the ADC domain
+(``kg_time_event``). A rising edge is tagged with the count of the ADC edge
+at which the synchronizer first sampled it high, and offered to the event FIFO
+(8 entries) only when the FIFO can take it. A tag that finds it full is
+counted as dropped.
+
+The PPS generator (``kg_time_pps``) keeps the ideal time of its next edge as
+a receiver count with a 32-bit fraction, and places the edge at the first
+count at or after it. The ADC period is 12.2 ns, so its full-width sums and
+compares each take one cycle. Its settings and commands come from
+``kg_time_pps_link`` over one handshake crossing. The link sends the
+settings whenever they differ from the last copy sent, so the ADC side ends
+with the current values however the writes fall, and a disarm goes first
+after a core reset. Each edge writes a record into the PPS FIFO (2 entries).
+The dropped counts of both FIFOs return to the core through a handshake
+crossing.
 
 8 DMA, registers and interrupts
 ===============================
@@ -481,7 +976,13 @@ beats that never cross 4 KB, up to eight reads and eight writes outstanding,
 and one ID per stream. It writes four rings (dump, measurement, acquisition
 and snapshot). A ring's write pointer advances only when all writes up to it
 have had an OKAY response. A full ring holds its writer, and no record is
-dropped. Reads load the code memory and the snapshot RAM.
+dropped. A SLVERR or DECERR puts the ring into an error state, in which
+every record offered to it is taken, discarded and counted, so that an error
+does not stall the channels behind the ring. The error state lasts until
+firmware sets ``ENABLE`` again. A ring that firmware keeps disabled outside
+the error state holds its writer like a full ring. Reads load the code
+memory and the snapshot RAM. A load stops at its first failing beat, and the
+words of the beats before it stay written.
 
 The AXI4-Lite subordinate holds the register map, the command push
 registers, the indirect windows for channel configuration, the bandwidth
@@ -551,14 +1052,15 @@ returns, the receiver count continues from where it stopped.
 Every array of more than 4,096 bits sits behind ``kg_ram_sp`` (single port)
 or ``kg_ram_1r1w`` (one read and one write port). The wrappers tile the ASAP7
 fakeram macros, which are single-port with no write mask, and the fakeregfile
-macros, which have one read and one write port. Smaller arrays are flops.
-The simulation models of the macros are written for the project and kept in
-``rtl/common/macros/``. The default build holds the memories in the
-following table.
+macros, which have one read and one write port, and each picks the macro
+shape of least area for its size. Smaller arrays are flops. The simulation
+models of the macros are written for the project and kept in
+``rtl/common/macros/``. The default build holds the RAMs in the following
+table, read from the elaborated design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 22 12 26
+   :widths: 26 14 24 10 26
 
    * - Memory
      - Wrapper
@@ -570,36 +1072,51 @@ following table.
      - 2 x 3,072 x 64
      - 384
      - 24 x ``fakeram_256x64``
-   * - Engine state
-     - ``kg_ram_sp``
-     - 128 x 1,024 (4 banks)
-     - 128
-     - 8 x ``fakeram7_64x256``
    * - Configuration
-     - ``kg_ram_sp``
-     - 128 x 512 (2 banks)
-     - 64
-     - 4 x ``fakeram7_64x256``
+     - ``kg_ram_1r1w``
+     - 128 x 832 (four groups)
+     - 104
+     - 13 x ``fakeregfile_128x64``
+   * - Engine state
+     - ``kg_ram_1r1w``
+     - 128 x 831 (four groups)
+     - 104
+     - 13 x ``fakeregfile_128x64``
    * - Command stage
-     - ``kg_ram_sp``
-     - 128 x 256
-     - 32
-     - 2 x ``fakeram7_64x256``
+     - ``kg_ram_1r1w``
+     - 128 x 313 (two groups)
+     - 39
+     - 5 x ``fakeregfile_128x64``
    * - Loop stage
+     - ``kg_ram_1r1w``
+     - 128 x 313 (two groups)
+     - 39
+     - 5 x ``fakeregfile_128x64``
+   * - Command and loop slew positions
+     - ``kg_ram_1r1w``
+     - 2 x 128 x 102
+     - 26
+     - 4 x ``fakeregfile_128x64``
+   * - Command queue entries
      - ``kg_ram_sp``
-     - 128 x 256
-     - 32
-     - 2 x ``fakeram7_64x256``
-   * - Command queue
-     - ``kg_ram_sp``
-     - 256 x 128
-     - 32
+     - 256 x 112
+     - 28
      - 1 x ``fakeram_256x128``
+   * - Command queue channel table
+     - ``kg_ram_1r1w``
+     - 128 x 80
+     - 10
+     - 2 x ``fakeregfile_128x64``
    * - Loop state
-     - ``kg_ram_sp``
-     - 128 x 512 (2 banks)
-     - 64
-     - 4 x ``fakeram7_64x256``
+     - ``kg_ram_1r1w``
+     - 128 x 468
+     - 59
+     - 8 x ``fakeregfile_128x64``
+   * - Loop configuration
+     - ``kg_ram_1r1w``
+     - 128 x 205
+     - 26
+     - 4 x ``fakeregfile_128x64``
    * - Code memory
      - ``kg_ram_sp``
      - 4,096 x 128
@@ -610,11 +1127,6 @@ following table.
      - 8,192 x 64 (eight samples a word)
      - 512
      - 32 x ``fakeram_256x64``
-   * - FFT delay lines
-     - ``kg_ram_sp``
-     - 2 FFTs x about 16,384 x 32
-     - 1,024
-     - about 64 x ``fakeram_256x64``
    * - Spectrum cache
      - ``kg_ram_sp``
      - 8,192 x 64 (four points a word)
@@ -622,28 +1134,24 @@ following table.
      - 32 x ``fakeram_256x64``
    * - Accumulator
      - ``kg_ram_sp``
-     - 2 banks x 4,096 x 64
+     - 2 banks x 4,096 x 64 (two cells a word)
      - 512
      - 32 x ``fakeram_256x64``
-   * - Dump queue
+   * - Transform delay lines
      - ``kg_ram_1r1w``
-     - 64 x 512
-     - 32
-     - 8 x ``fakeregfile_64x64``
-   * - DMA write and read buffers
-     - ``kg_ram_1r1w``
-     - 2 x 128 x 128
-     - 32
-     - 4 x ``fakeregfile_128x64``
+     - 2 transforms x 6 lines of 128 to 4,096 x 64
+     - 1,008
+     - 126 x ``fakeregfile_128x64``
 
-The total is about 3.9 Mbit. An FFT delay line is read and written in
-each cycle, and a line longer than 128 samples is a single-port RAM of
-twice the sample width, written on one cycle and read on the next. The
-context RAMs are banked by 256-bit row, and a whole context is read or
-written in one cycle. The memories scale with the build parameters. The
-context, stage and loop RAMs follow the channel count, the ring copies
-follow the engine count, and the snapshot, FFT, spectrum and accumulator
-memories follow the largest FFT size.
+The total is about 3,870 Kbit in 120 ``fakeram_256x64``, 17
+``fakeram_256x128`` and 180 ``fakeregfile_128x64`` macros. The context RAMs
+are grouped by 256-bit rows, each group with its own read address register
+(section 4.2). The dump queue, the ring writers' record buffers and the
+delay lines of up to 64 positions are flops. The memories scale with the
+build parameters. The context, stage, slew, loop and command-queue channel
+RAMs follow the channel count, the ring copies follow the engine count, and
+the snapshot, delay lines, spectrum cache and accumulator follow the largest
+FFT size.
 
 11 Flow control
 ===============
@@ -656,14 +1164,14 @@ are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 22 16 38
+   :widths: 22 26 16 36
 
    * - Link
      - Source to sink
      - Interface
      - Can be held by
    * - Raw samples
-     - ingest to front end
+     - ingest to front end and acquisition capture
      - ``kg_if_raw_sample``
      - Nothing (valid only)
    * - Sub-band samples
@@ -671,65 +1179,86 @@ are given in the following table.
      - ``kg_if_band_sample``
      - Nothing (valid only)
    * - Block status
-     - rings to scheduler and acquisition
+     - rings to scheduler, acquisition and time unit
      - ``kg_if_ring_status``
      - Nothing (levels)
    * - Ring reads
      - engine or capture to ring copy
      - ``kg_if_ring_read``
      - Ring writes, and the capture for engine 0
+   * - Stage requests and answers
+     - scheduler and command queue
+     - ``kg_if_stage``
+     - The command queue, which answers once the request's status records
+       are taken
    * - Dispatch
      - scheduler to engine
-     - valid/ready
+     - ``kg_if_dispatch``
      - An engine whose prefetch slot is full
    * - Write-back
      - engine to scheduler
-     - valid/ready
+     - ``kg_if_writeback``
      - The engine-state RAM port
    * - Code reads
-     - replica generator to code memory
-     - valid/ready
+     - replica generators and acquisition replica to code memory
+     - ``kg_if_codemem``
      - Port arbitration
-   * - Dumps and statuses
-     - engines and command unit to dump queue
-     - valid/ready
-     - A full dump queue
+   * - Dumps, statuses and stops
+     - engines, command queue and sequencer to dump queue
+     - ``kg_if_record``
+     - A full dump queue (two records)
+   * - TIC latch records
+     - engines to time unit, through the scheduler
+     - ``kg_if_record``
+     - The time unit's record merge, and through it the measurement ring
+   * - TIC progress
+     - scheduler and time unit
+     - ``kg_if_tic``
+     - Nothing (levels and pulses)
    * - Loop input
      - dump queue to loop engine
-     - valid/ready
-     - The loop pipeline, one dump per 32 cycles
+     - ``kg_if_dump``
+     - One record every 32 cycles, four slots, and a record whose channel
+       is still in the loop engine
    * - Loop stage writes
      - loop engine to scheduler
-     - valid/ready
-     - The loop stage RAM port
+     - ``kg_if_loop_stage``
+     - Nothing (taken in every cycle)
+   * - Transform frames
+     - inside the acquisition search path
+     - ``kg_if_acq_frame``
+     - Nothing (valid only)
    * - Records
-     - loop engine, engines, time unit and acquisition to DMA
-     - valid/ready
-     - A full ring or AXI backpressure
+     - loop engine, time unit and acquisition to DMA
+     - ``kg_if_record``
+     - A full or disabled ring, or AXI backpressure
    * - Loads
      - DMA to code memory and snapshot
-     - valid/ready
-     - Port arbitration
+     - ``kg_if_codemem``, valid/ready
+     - Port arbitration, one code-memory write in four cycles
    * - Command push
-     - registers to command unit
-     - valid/ready
+     - registers to command queue
+     - ``kg_if_command``
      - Nothing (a full queue answers SLVERR)
 
 The sample path from the ADC pins to the rings has no ready signal and does
-not wait, because an ADC sample cannot be held. Everything after the rings
-can be held by the units downstream of it, and each chain of holds ends at
-the AXI4 manager. A ring that firmware does not empty holds the loop engine
-or the engines, and a hold that lasts long enough stops channels with
-OVERRUN. Lost samples are flagged against each channel they hit and are not
-lost silently. The acquisition capture reads at a priority above the engine
-and cannot fall behind its sub-band.
+not wait, because an ADC sample cannot be held. The search path inside the
+acquisition engine does not wait either, because every unit of it takes two
+points a cycle. Everything after the rings can be held by the units
+downstream of it, and each chain of holds ends at the AXI4 manager. A dump
+ring that firmware does not empty holds the loop engine, the dump queue and
+the engines. A full measurement ring holds the latch records and, through
+them, the engines. In both cases a hold that lasts long enough stops
+channels with OVERRUN. Lost samples are flagged against each channel they
+hit and are not lost silently. Event tags and PPS records are dropped and
+counted when their FIFOs are full. The acquisition capture reads at a
+priority above the engine and cannot fall behind its sub-band.
 
 12 Budgets
 ==========
 
-The figures in this section are computed from the design. The measured
-values come from ``make test``, through the engine busy counters and the
-testbench's cycle count of a search job.
+The budgets below are computed from the design, and each is followed by the
+figure measured on it and the ``make test`` row that measured it.
 
 12.1 Engine occupancy
 ---------------------
@@ -739,7 +1268,8 @@ lane-samples per second. Two engines of eight lanes at 575 MHz offer 9.2 G,
 so the correlation alone takes 56.9%. A block of L5/E5a lasts 1,024 /
 40.92 MHz = 25.02 us, or 14,389 core cycles, which gives the two engines
 28,778 cycles per block period. The following table counts the cycles that
-the engines spend per block period, worst case.
+the engines spend per block period, with allowances for the switch and the
+split.
 
 .. list-table::
    :header-rows: 1
@@ -752,14 +1282,14 @@ the engines spend per block period, worst case.
      - 128 channels x 128 words
      - 16,384
      - 56.9%
-   * - Block switch
+   * - Block switch allowance
      - 128 x 4 cycles
      - 512
      - 1.8%
-   * - Epoch split
-     - 128 x 1 cycle, 1,024-sample epochs
-     - 128
-     - 0.4%
+   * - Epoch split allowance
+     - 128 x 2 cycles, 1,024-sample epochs
+     - 256
+     - 0.9%
    * - Ring writes
      - 2 copies x (128 + 64 + 32) words
      - 448
@@ -770,29 +1300,54 @@ the engines spend per block period, worst case.
      - 0.4%
    * - Total
      -
-     - 17,600
-     - 61.2%
+     - 17,728
+     - 61.6%
 
-The switch allowance is four cycles between the last group of one block and
-the first group of the next, which is enough because the context and the
-replica window are prefetched. Engine 0 carries the capture alone, which
-puts it at 61.6% when the channels are shared evenly. Both are below the
-80% target. With 1 ms epochs the split costs 3.2 cycles per block period
-instead of 128. A TIC costs no cycle.
+Engine 0 carries the capture alone, which puts it at 62.0% and engine 1 at
+61.2% when the channels are shared evenly. Both are below the 80% target.
+With 1 ms epochs the split is almost free. The loop engine takes no engine
+cycle, because a channel that waits for its loop update is simply not
+ready.
+
+The measured figures are given in the following table. The target's
+condition has acquisition running, and that run has not completed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - Condition (128 L5/E5a channels, 5 ms of samples)
+     - Measured
+     - Row of ``make test``
+   * - Open loop, acquisition idle
+     - 58.5% on each engine, no overrun
+     - ``top_occupancy``
+   * - Every channel tracking, acquisition idle
+     - 58.5% on each engine, no overrun
+     - ``top_loop_occupancy``
+   * - Acquisition capturing and searching the L5/E5a ring
+     - Not measured. The run has not finished inside the runner's 600 s
+       limit.
+     - ``top_acq_occupancy``
 
 12.2 Overrun margin
 -------------------
 
-At the load above, one round of all 128 channels takes 17,600 / 2 = 8,800
-cycles, or 0.61 of a block period. A channel is thus dispatched within
+At the load above, one round of all 128 channels takes 17,728 / 2 = 8,864
+cycles, or 0.62 of a block period. A channel is thus dispatched within
 one block period of its block completing. Its next block leaves the intact
 window seven block periods after it completed (100,723 cycles, or 175 us on
 L5/E5a). That leaves about 91,900 cycles (160 us) of stall from downstream
-before a channel overruns. With 38.8% of the engines spare, a backlog of
-``b`` blocks per channel is worked off in about 1.6 ``b`` block periods. A
-run of 5 ms of L5/E5a samples (about 200 blocks) has no overrun unless a
-downstream hold lasts longer than that margin. L1/E1 and G1 blocks
-last two and four times as long.
+before a channel overruns. With 38.4% of the engines spare, a backlog of
+``b`` blocks per channel is worked off in about 1.6 ``b`` block periods.
+L1/E1 and G1 blocks last two and four times as long.
+
+A tracking channel also waits for the loop update of its newest dump. The
+loop engine writes it about 80 cycles after the dump's intake. At one record
+every 32 cycles, the 128 channels' dumps ahead of it in the stream add at
+most 4,096 cycles, under a third of an L5/E5a block. ``top_loop_occupancy``
+measured a worst dump delay of 1,600 samples over 637 dumps against its
+limit of 3,072 samples.
 
 12.3 Acquisition throughput
 ---------------------------
@@ -813,7 +1368,7 @@ A 41-bin, 16,384-point search with four noncoherent blocks streams
      - 16,384 samples at two a cycle
      - 8,192
    * - Pipeline drain
-     - forward and inverse FFT, 8,192 each
+     - forward and inverse transform, about 8,192 each
      - 16,384
    * - Last-bin scan
      - 16,384 cells at two a cycle
@@ -822,11 +1377,14 @@ A 41-bin, 16,384-point search with four noncoherent blocks streams
      -
      - 1,376,256
 
-This gives 2,686,976 / 1,376,256 = 1.95 samples per cycle against the 1.8
-target, and 2.39 ms per search. The search reads one snapshot word every
-four cycles and one spectrum word every two cycles. The snapshot port has
-three cycles in four left for capture and DMA. Each accumulator bank
-takes one access per cycle.
+This gives 2,686,976 / 1,376,256 = 1.952 samples per cycle against the 1.8
+target, and 2.39 ms per search. ``acq_engine_throughput`` measured
+1,376,503 cycles in ``ACQ_CYCLES``, which is 1.952 samples per cycle, and
+``top_acq_throughput`` measured 1,376,502 cycles at the top. The two counts
+lie 247 and 246 cycles above the table. The search reads one snapshot word
+every four cycles and one spectrum word every two cycles. The snapshot port
+has three cycles in four left for loads. Each accumulator bank takes one
+access per cycle.
 
 12.4 Code-memory port
 ---------------------
@@ -846,10 +1404,12 @@ reads per block.
 12.5 Other loads
 ----------------
 
-Epochs of 1,024 samples on all 128 channels give the loop engine one dump
-every 112 cycles, 28.5% of its rate, and the dump ring about 330 MB/s, 3.6%
-of the 9.2 GB/s AXI4 write bandwidth. The slew positioner needs at most
-1,024 cycles per LFSR slew and serves one slew at a time.
+The loop engine takes one record every 32 cycles, which ``loop_throughput``
+measured as 400 dumps in 12,768 cycles. Epochs of 1,024 samples on all 128
+channels give it one dump every 112 cycles, 28.5% of its rate before the
+command status records. They give the dump ring about 330 MB/s, 3.6% of the
+9.2 GB/s AXI4 write bandwidth. The slew positioner needs at most 1,024
+cycles per LFSR slew and serves one slew at a time.
 
 13 Parameters and builds
 ========================
@@ -888,10 +1448,10 @@ both ends of its range.
 
 The default build is synthesized and timed in full by ``make synth``. The
 layout build is taken through place and route by ``make pnr``. Both use the
-same configuration and SDC in ``syn/``, and only the parameters differ. At
-16 channels the two stage RAMs hold 4,096 bits each and become flops.
+same configuration and SDC in ``syn/``, and only the parameters differ.
 
 The occupancy target applies to the default build. At 80% occupancy, each
 lane carries at most 0.8 x 575 / 40.92 = 11.2 L5/E5a channels, before the
 switch and split overheads. A one-engine, four-lane build carries
 about 45 L5/E5a channels, or twice as many on L1/E1.
+

@@ -629,6 +629,11 @@ from ``B - 6`` to ``B`` that completed in the current timebase are intact. Block
 ``B - 7``. A channel whose next block is older than ``B - 6`` has lost
 samples and is stopped with the reason OVERRUN (section 4.11).
 
+A channel reads only complete blocks. It starts on its next block only after
+that block is complete, and until then it waits, so it never correlates a
+sample of a block that is still being written. A ring capture of the
+acquisition engine follows the same rule (section 10.1).
+
 4 Channels
 ==========
 
@@ -1101,6 +1106,9 @@ gives the status BAD_FIELD.
 
 A pushed command is checked at once, in the order of the following table. A
 command that fails is not queued and its status record is written at once.
+The queue-full test of section 5.1 comes before these checks. A push to a
+full queue returns SLVERR and writes no status record, even when the command
+would fail one of these checks.
 
 .. list-table::
    :header-rows: 1
@@ -1634,22 +1642,29 @@ before it is in memory. When the ring is full, its writer waits, and no record
 is dropped. A ring whose writer waits holds back its sources (for the dump
 ring, the engines stall, and channels can then overrun).
 
-A SLVERR or DECERR response disables the ring (``RING_CTRL.ENABLE`` reads 0),
-sets ``RING_STATUS.ERROR`` and raises ``INT_STATUS.RING_ERROR``. From then on
-the ring's records are discarded and counted in ``RING_DISCARDED`` until
-firmware sets ``ENABLE`` again. The write pointer stays after the last record
-whose writes all had OKAY responses. A record in flight at the error is
-discarded as well.
+A SLVERR or DECERR response puts the ring into its error state. It clears
+``RING_CTRL.ENABLE``, sets ``RING_STATUS.ERROR`` and raises
+``INT_STATUS.RING_ERROR``. The error state lasts until firmware sets
+``ENABLE`` again, whatever firmware does with ``RING_STATUS.ERROR`` meanwhile.
+In the error state the ring takes every record offered to it at once and
+discards it, so an error never holds back the ring's sources. The write
+pointer stays after the last record whose writes all had OKAY responses.
+Records in flight or queued at the error are discarded as well.
 
 ``RING_DISCARDED`` counts every accepted record that did not land because of
-the error: the failed record, those in flight or queued, and those taken while
-the ring was disabled. Only a core reset clears it. The ring leaves the error
-state when firmware sets ``ENABLE`` again. It then waits until every write
-still owed a response has returned and carries on at its write pointer.
-While firmware keeps a ring disabled, its writer waits as it does for a full
-ring. ``RING_STATUS.FULL`` is set when no record slot is free, counting records
-already accepted but not yet written. Setting ``ENABLE`` on a disabled ring
-leaves the pointers unchanged.
+the error: the failed record, those in flight or queued, and those taken in
+the error state. Only a core reset clears it. When firmware sets ``ENABLE``
+again, the ring waits until every write still owed a response has returned,
+and then carries on at its write pointer. Its writer waits meanwhile.
+
+A ring that firmware disables by clearing ``ENABLE`` outside the error state
+holds its writer, as a full ring does, and drops nothing. Records it took
+before the write are still written. ``RING_STATUS.FULL`` is set when no record
+slot is free, counting records already accepted but not yet written. Setting
+``ENABLE`` on a disabled ring leaves the pointers unchanged. Writing
+``ENABLE`` = 1 to a ring that is already enabled has no effect: the ring is
+not restarted, and its pointers, queued records and ``RING_DISCARDED`` are
+unchanged.
 Firmware writes the read pointer at any time, as a record-aligned value, to
 free the records it has consumed.
 
@@ -2478,9 +2493,13 @@ following table.
      - RO, W1C
      - [0] busy, [1] ``ERROR`` (W1C)
 
-A load whose read returns SLVERR or DECERR stops, sets ``ERROR`` and raises
-``INT_STATUS.LOAD_ERROR``. Words already written stay written. A start while
-busy is ignored.
+A load stops at the first beat whose read returns SLVERR or DECERR, sets
+``ERROR`` and raises ``INT_STATUS.LOAD_ERROR``. Beats return in address
+order, so the words written are those from ``LOAD_TARGET`` up to the word
+before the failing beat, the earlier beats of the failing burst included.
+The failing beat and every later beat, of that burst or of bursts already
+requested, are dropped, and their words keep their old contents. A start
+while busy is ignored.
 
 9 Interrupts
 ============
@@ -3404,8 +3423,9 @@ order given here. Between the sources the order is free.
   aborted. A restart that comes while the previous timebase record still
   waits for the ring replaces that record.
 
-A full or disabled measurement ring holds back TIC records and, through them,
-the write-backs of the engines, so channels can then overrun. Event tags and
+A full measurement ring, or one that firmware keeps disabled outside the
+error state of section 7.1, holds back TIC records and, through them, the
+write-backs of the engines, so channels can then overrun. Event tags and
 PPS records wait in their FIFOs and are dropped and counted when these are
 full.
 
@@ -3548,14 +3568,29 @@ table.
      - APPLIED or LATE; which is not specified. A test follows the status.
    * - Push to a full queue
      - SLVERR, no record, ``CMD_REFUSED`` increments
+   * - Push to a full queue of a command that would fail its entry checks
+     - SLVERR, no record, ``CMD_REFUSED`` increments, as for any push to a
+       full queue (section 5.2)
    * - Two pushes for one channel
      - Checked and queued in the order of their write responses
    * - A channel stops with commands queued
      - Each retired with STOPPED after the channel-stop record, in queue order
    * - Full ring
      - Writer waits, nothing is dropped, sources are held back
+   * - Records for a ring that firmware has disabled, outside the error
+       state
+     - Writer waits, nothing is dropped, sources are held back (section 7.1)
    * - AXI error on a ring write
-     - Ring disabled, later records discarded and counted (section 7.1)
+     - Ring in the error state until firmware sets ``ENABLE``. Records
+       offered meanwhile are taken, discarded and counted (section 7.1).
+   * - A write of ``RING_CTRL.ENABLE`` = 1 to an enabled ring
+     - No effect. The ring is not restarted and its pointers do not move.
+   * - A write of ``RING_CTRL.ENABLE`` = 1 that meets a write error of the
+       ring
+     - The ring ends in the error state with ``ENABLE`` clear, or leaves it
+       as after a later write of ``ENABLE``. Which is not specified.
+   * - A channel whose next block is still being written
+     - The channel waits until the block is complete (section 3.8)
    * - Core reset during an AXI4 burst
      - Burst abandoned, no response awaited (section 2.3)
    * - ADC reset or ``SAMPLE_CTRL.ENABLE`` cleared while channels run

@@ -44,12 +44,28 @@ bit for bit. Its parts are listed in the following table.
      - Signal synthesis: satellites from random codes with code delay,
        Doppler and Doppler rate, data bits, secondary codes, noise at a set
        C/N0, and CW and pulsed jammers, quantized to ADC codes
-     - ``tb_top``
+     - ``tb_top``, ``tb_acq_model``
    * - ``kg_channel.c``, ``kg_channel_dpi.sv``
      - Channel correlation: command entry checks and statuses, dumps,
        channel stops and TIC latches, with a double-precision prompt path
-     - ``check_channel.py`` only, until the scheduler and engines are in
-       ``kg_top``
+     - ``tb_top``, ``check_channel.py``
+   * - ``kg_notch_model.c``
+     - Adaptive notches of section 3.7
+     - ``tb_top`` (``top_notch_*``)
+   * - ``kg_loop_model.c``
+     - Loop engine of section 6: CORDIC, discriminators, filters, C/N0
+       estimate, lock detectors, bandwidth switching, Tong search and
+       bump-jump, run on the records of the dump ring
+     - ``tb_top`` (``top_loop_*``, ``top_stage_merge``), ``tb_loop_model``
+   * - ``kg_acq_model.c``, ``kg_acq_dpi.sv``
+     - Acquisition jobs of section 10: capture mixer and decimator,
+       transforms with block floating point, spectrum cache, accumulation,
+       peaks and records
+     - ``tb_top`` (``top_acq_*``), ``tb_acq_model``
+   * - ``kg_time_model.c``
+     - Measurement and time unit of section 11: TIC generation, pending
+       channels, latch and completion records, event tags and PPS
+     - ``tb_top`` (``top_time_*``)
 
 Two NumPy scripts check the model independently. ``check_model.py``
 recomputes the front end, mitigation, histograms and LFSR codes from the
@@ -59,15 +75,15 @@ channels and two random channel sets over the three sub-bands, their TIC
 latches, and the prompt against double precision. Each prints PASS or FAIL.
 They are run by hand (``python3 dv/model/check_model.py`` and
 ``python3 dv/model/check_channel.py``) and are not part of ``make test``.
+NumPy's FFT checks the model's transforms in ``acq_model_fft``, and the
+design's transforms in the ``acq_fft_*`` rows.
 
-The model does not cover the loop engine, the acquisition engine, or the
-TIC bookkeeping, events and PPS of the measurement and time unit yet. Tracking and Tong-search modes are left out
-until the loop arithmetic is specified. The NumPy check of the acquisition
-transform will be written with the acquisition model.
-
-The correlator engine testbench uses a sample-by-sample reference of its
-own, ``dv/unit/corr/corr_ref.c``, written apart from the channel model. The
-two references cover the same arithmetic, and no test compares them yet.
+Several units also have a reference of their own, written apart from the
+model: ``dv/unit/corr/corr_ref.c`` for the correlator engine,
+``dv/unit/loop/loop_ref.c`` for the loop engine, ``dv/unit/mitig/notch_ref.c``
+for the notches, and the references inside ``tb_acq``, ``tb_acq_search`` and
+``tb_time``. Each pair covers the same arithmetic, and no test compares the
+two references with each other.
 
 1.2 Unit testbenches
 --------------------
@@ -105,6 +121,12 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - C model
      - Random settings per segment, restarts and resets in traffic, samples
        of several sub-bands in one cycle
+   * - ``tb_mitig_notch``
+     - ``kg_mitig``
+     - ``notch_ref.c``, and the lock, readback and depth targets of
+       section 3.7
+     - CW, swept and paired jammers, notch enables changed in traffic,
+       restarts, random settings
    * - ``tb_ring``
      - ``kg_ring``
      - Store of expected samples in the testbench
@@ -131,8 +153,44 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - ``kg_corr`` with ``kg_replica``
      - ``corr_ref.c``
      - Random codes, modulations and tap offsets, rate, tap, slew and stop
-       commands on random epochs, TICs, an overwritten block, timebase
-       restart and core reset, four and eight lanes
+       commands on random epochs, TICs, an overwritten block, epochs ending
+       at a block end, timebase restart and core reset, four and eight lanes
+   * - ``tb_loop``
+     - ``kg_loop``
+     - ``loop_ref.c``
+     - Dump, status and stop records of random channels in every mode,
+       random ring and stage backpressure, core reset in traffic, 16 and 128
+       channels
+   * - ``tb_loop_cordic``
+     - ``kg_loop_cordic``
+     - ``loop_ref.c``, and double-precision ``atan2``
+     - Vectors over every octant and magnitude, and divisions
+   * - ``tb_acq``
+     - ``kg_acq_control_path``
+     - Reference in the testbench (``tb_acq_ref.svh``)
+     - Ring and raw captures, decimation, a capture that falls behind,
+       snapshot transfers and loads, bad settings, aborts, resets
+   * - ``tb_acq_engine``
+     - ``kg_acq``
+     - Record kinds, statuses and counts checked in the testbench
+     - A 41-bin, 16,384-point search timed by ``ACQ_CYCLES``, aborts
+   * - ``tb_acq_fft``
+     - ``kg_acq_fft_forward``, ``kg_acq_fft_inverse``
+     - NumPy's FFT through ``acq_fft_cases.py``, with the error bounds of
+       section 10.3
+     - Impulses, tones, noise, wide and overflowing frames, gaps, size
+       changes, ``clear``, largest sizes 4,096 to 16,384
+   * - ``tb_acq_search``
+     - Doppler mixer, spectrum product and build, cache, power,
+       accumulator, peaks, replica
+     - Reference in the testbench
+     - Doppler lists, cache slots, spectrum builds, accumulation with
+       exponent alignment, aborts, replicas
+   * - ``tb_time``
+     - ``kg_time``
+     - TIC, event and PPS references in the testbench
+     - Events and bursts, PPS schedules, TIC rounding, pending channels,
+       periodic TICs, resets of each domain, clock stops, 128 channels
    * - ``tb_dma``
      - ``kg_dma``
      - Ring, interrupt and load models in the testbench
@@ -149,13 +207,19 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - Scoreboards in the testbench
      - Random traffic and resets of one side
 
+Two testbenches check the model rather than the design. ``tb_loop_model``
+measures the arctangent of ``kg_loop_model.c`` against ``atan2`` over every
+octant (``loop_atan_accuracy``). ``tb_acq_model`` checks the model's
+transform against NumPy (``acq_model_fft``) and scores its detection of
+synthesized satellites (``acq_model_detection``, section 4).
+
 1.3 Top-level testbench
 -----------------------
 
 The top-level testbench (``dv/top/tb_top.sv``) instantiates ``kg_top`` with
-its default parameters. A test is chosen with ``+test=NAME`` and fails when
-any part of the testbench has counted an error. The parts are listed in the
-following table.
+its default parameters, or the parameters a row sets. A test is chosen with
+``+test=NAME`` and fails when any part of the testbench has counted an
+error. The parts are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -178,6 +242,10 @@ following table.
        count, replays them into the model from the restart count that
        firmware reads, and compares histogram windows, AGC words and
        mitigation window statistics.
+   * - Ring scoreboards in the test files
+     - Records of the dump, measurement, acquisition and snapshot rings
+       compared with the channel, loop, time and acquisition models, and
+       ``MIT_NOTCH_FREQ`` readings compared with the notch model
    * - ``tb_axil_checker``, ``tb_axi_checker``
      - Protocol assertions on the two AXI ports
    * - Port assertions in ``tb_top``
@@ -187,9 +255,8 @@ following table.
      - Cycle limit of a test, 4,000,000 core cycles unless ``+watchdog``
        sets another
 
-``kg_top`` contains sample ingest, the front end, mitigation, the rings,
-the registers, the DMA and the command queue today. No record source is
-connected to the rings yet, so the memory model serves load reads only.
+Every unit is in ``kg_top``, and every record source writes its ring
+through the DMA into the memory model.
 
 1.4 Checkers
 ------------
@@ -219,7 +286,11 @@ checkers and their main properties are listed in the following table.
        reset
    * - ``kg_mitig_checker``
      - Fixed latency, output order and range, blanked samples are zero,
-       window events and counts, notch frequency reads zero
+       window events and counts
+   * - ``kg_mitig_notch_checker``
+     - Sample spacing, one output per sample, settings taken only at a
+       restart or a window end, a disabled notch holds its start state, the
+       frequency moves by one step a sample
    * - ``kg_ring_checker``
      - Equal writes to every copy, newest-block steps, no read under a
        write, acquisition priority, one response per request
@@ -235,6 +306,30 @@ checkers and their main properties are listed in the following table.
    * - ``kg_corr_checker``
      - Lanes in order, sample count follows the lanes, at most two jobs,
        dumps in epoch order, records held under backpressure
+   * - ``kg_loop_checker``
+     - Ports quiet in reset, records and stage writes held until taken, no
+       unknown bits, one record taken in 32 cycles, no record taken for a
+       locked channel or a used slot, one stage write per tracking or Tong
+       dump, window closes spaced and at most two in flight
+   * - ``kg_acq_control_checker``, ``kg_acq_capture_checker``
+     - Job slot of the snapshot, records held until taken, whole frames,
+       capture words never overrun the holding register
+   * - ``kg_acq_fft_checker``
+     - Input and output framing, size changes only into an idle transform,
+       frames leave in order and within ``N / 2 + 160`` cycles, output
+       exponent within the shifts of the frame
+   * - ``kg_acq_doppler_checker``, ``kg_acq_spectrum_checker``,
+       ``kg_acq_power_checker``, ``kg_acq_accum_checker``,
+       ``kg_acq_peak_checker``, ``kg_acq_replica_checker``,
+       ``kg_acq_cache_checker``
+     - Sample ranges, frames whole and back to back, accumulator read and
+       write in different banks, no frame after the last of a job, a scan
+       only after its peak settled, a memory code never runs out of fetched
+       words
+   * - ``kg_time_checker``, ``kg_time_slots_checker``
+     - Ring handshake, two live TICs at least the spacing apart, a TIC
+       completes only when every pending channel has its record out, the
+       PPS error changes only at an edge
    * - ``kg_dma_checker``
      - AXI4 handshakes held, burst shape and 4 KB rule, at most eight reads
        and eight writes outstanding, write pointer moves only past OKAY
@@ -250,8 +345,7 @@ correlator engine.
 --------------
 
 The invariants of the block are held by assertions and by bit-exact
-comparison, as in the following table. None of them is checked at the top
-level yet, because the scheduler and engines are not in ``kg_top``.
+comparison, as in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -263,22 +357,35 @@ level yet, because the scheduler and engines are not in ``kg_top``.
    * - Every sample of a channel's sub-band, from its start sample on, is
        correlated once per tap and in order
      - ``kg_corr_checker`` (lanes in order, count follows lanes)
-     - ``corr_*``, records compared with ``corr_ref.c``
+     - ``corr_*`` against ``corr_ref.c``, ``top_channel_*`` against the
+       channel model
    * - At most one engine holds a channel
      - ``kg_sched_checker`` (dispatch and write-back ownership)
-     - ``sched_all_e4``, ``sched_all_e4_ch16``, ``sched_all_e4_ch128``
+     - ``sched_all_e4``, ``sched_all_e4_ch16``, ``sched_all_e4_ch128``,
+       ``top_channel_rate_split_eng4``
    * - Code and carrier phase equal the start phase plus the sum of the
        applied rates
      - None
-     - ``corr_*``, write-back state compared field by field
+     - ``corr_*``, write-back state compared field by field, TIC latch
+       records in ``top_time_tic_*``
    * - A command takes effect at the epoch it names or is rejected with a
        status
      - ``kg_cmdq_checker`` (stage epoch, one response per push)
-     - ``cmdq_*``, ``sched_all_*``
+     - ``cmdq_*``, ``sched_all_*``, ``top_channel_deadline``,
+       ``top_queue_full``
    * - Dumps of a channel leave in epoch order, and their sample counts sum
        to the samples elapsed
      - ``kg_corr_checker`` and ``kg_sched_checker`` (epoch order)
-     - ``corr_*``, ``sched_all_*``
+     - ``corr_*``, ``sched_all_*``, ``top_channel_*``
+   * - Every tracking or Tong dump gives exactly one loop stage write, and a
+       channel is not dispatched while one is owed
+     - ``kg_loop_checker`` (one stage write per dump)
+     - ``loop_*``, ``sched_loop_present``, ``top_loop_*``,
+       ``top_stage_merge``
+   * - Every pending channel writes one latch record per TIC, and the
+       completion follows them
+     - ``kg_time_slots_checker``
+     - ``time_tic_*``, ``top_time_tic_*``
 
 1.6 Test runs
 -------------
@@ -289,14 +396,16 @@ flags. ``make test`` runs the rows of ``dv/tests.tsv``,
 ``dv/unit/*/tests.tsv`` and ``dv/top/tests.tsv`` in parallel, and
 ``make test TESTS=REGEX`` runs the rows whose names match.
 
-A row with the flag ``random-state`` starts the flops of the design from
-random values drawn from its seed, so that no logic can rely on initial
-values. Every testbench has a cycle watchdog that fails the run. The runner
-stops a run after 600 s of wall-clock time and reports TIMEOUT, and reports
-a run that does not compile as BUILD-ERROR. Neither is a pass. A row marked
-``known-fail`` stays in the table and does not fail ``make test``. Two rows
-are marked so today (``top_channel_deadline`` and ``top_overrun_seed7``),
-and both are among the README's known issues.
+A row with the flag ``random-state`` starts the flops of the design, or of
+the module the flag names, from random values drawn from its seed, so that
+no logic can rely on initial values. Every testbench has a cycle watchdog
+that fails the run. The runner stops a run after 600 s of wall-clock time
+and reports TIMEOUT, and reports a run that does not compile as
+BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays in the
+table and does not fail ``make test``. Three rows are marked so today
+(``acq_model_detection``, ``top_acq_resets`` and
+``top_time_tic_stop_pending``). ``top_channel_deadline`` and
+``top_overrun_seed7``, marked so before, are now expected to pass.
 
 1.7 Mutants
 -----------
@@ -307,69 +416,101 @@ each fault from a fixed list of operators. ``make mutants`` applies each
 joined row to a copy of the tree under ``build/mutants/`` and runs the
 row's test, after that test has passed on the product tree. A mutant is
 killed only when its test fails. A build error or a wall-clock time-out is
-not a kill, while the cycle watchdog is one. The rows recorded today are
-counted in the following table.
+not a kill, while the cycle watchdog is one. The rows recorded in the table
+today are counted in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 10 10 10 54
 
    * - Unit
      - Rows
+     - Joined
      - Killed
-     - Waived
+     - Other outcomes
    * - ``dfe``
+     - 3
      - 3
      - 3
      -
    * - ``ring``
      - 3
+     - 3
      - 2
-     - ``m006``
+     - ``m006`` waived
    * - ``mitig``
+     - 2
      - 2
      - 2
      -
    * - ``ingest``
      - 3
      - 3
+     - 3
      -
    * - ``dma``
+     - 2
      - 2
      - 2
      -
    * - ``regs``
      - 1
+     - 1
      - 0
-     - ``m015``
+     - ``m015`` waived
    * - ``cmdq``
+     - 2
      - 2
      - 2
      -
    * - ``sched``
      - 3
      - 3
+     - 3
      -
    * - ``corr``
+     - 3
      - 3
      - 3
      -
    * - ``replica``
      - 2
      - 2
+     - 2
+     -
+   * - ``acq``
+     - 3
+     - 2
+     - 2
+     - ``m035`` not joined: it survived ``acq_fft_max4096_tone``, which
+       checks against an error bound and not bit for bit
+   * - ``time``
+     - 2
+     - 2
+     - 2
+     -
+   * - ``loop``
+     - 2
+     - 2
+     - 2
      -
    * - Total
-     - 24
-     - 22
-     - 2
+     - 31
+     - 30
+     - 28
+     - 2 waived, 1 not joined
 
 Row ``m005`` changes a checker line rather than the design, because it was
-drawn before the draw left checkers out, so 23 of the 30 design faults are
-drawn. The seven rows still to come belong to the loop, acquisition and time
-units, which are not built. The table allows at most two waived rows, and
-both are used. Neither waiver has been proved by an equivalence tool. Rows
-removed because they did not build or their line went are recorded in the
-table's header. CI runs ``make mutants`` on the joined rows.
+drawn before the draw left checkers out. The table therefore holds 30 design
+faults, the number the requirements ask for: 15 in control logic and 15 in
+data. Of these, 27 are recorded as killed, 2 are waived and 1 is not joined.
+The table allows at most two waived rows, and both are used (``m006`` and
+``m015``), argued from the code and not proved by an equivalence tool.
+``m035`` therefore needs a test that catches it, such as a bit-exact
+transform test, or a proof that it is equivalent. Rows removed because they
+did not build or their line went are recorded in the table's header. CI runs
+``make mutants`` on the joined rows. The outcomes above are those recorded
+in the table.
 
 2 Test plan
 ===========
@@ -378,13 +519,13 @@ table's header. CI runs ``make mutants`` on the joined rows.
 ------------
 
 The features of the specification are listed by section in the following
-table, with the rows that cover them today. A name ending in ``*`` stands
-for every row that begins with it. The names in the last column are tests
-still planned, which do not exist yet.
+table, with the rows that cover them. A name ending in ``*`` stands for every
+row that begins with it. The names in the last column are tests still
+planned, which do not exist yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 26 40 26
+   :widths: 8 26 44 22
 
    * - Section
      - Feature
@@ -394,24 +535,30 @@ still planned, which do not exist yet.
      - Build parameters at their ends
      - ``regs_smallest``, ``regs_largest``, ``cmdq_channels16``,
        ``sched_all_e1_ch16``, ``sched_all_e4_ch16``, ``sched_all_e4_ch128``,
-       ``ring_engines1``, ``ring_engines4``, ``corr_random_l4_s1``,
-       ``corr_memory_l4``
-     - ``top_build_ch16``, ``top_build_eng1``, ``top_build_eng4``,
-       ``top_build_lanes4``, ``top_build_fft4096``
+       ``ring_engines1``, ``ring_engines4``, ``corr_random_l4_*``,
+       ``loop_random_ch16``, ``time_all_ch128``, ``acq_all_fft4096``,
+       ``acq_fft_max4096_*``, ``acq_fft_max16384_*``,
+       ``top_register_map_small_build``, ``top_channel_rate_split_ch16``,
+       ``top_channel_rate_split_eng1``, ``top_channel_rate_split_eng4``,
+       ``top_channel_rate_split_lanes4``, ``top_loop_mid_group_lanes4``,
+       ``top_acq_search_l1_fft4096``, ``top_acq_errors_fft4096``
+     -
    * - 2.2
      - AXI4-Lite and AXI4 protocol, constant fields, IDs, 4 KB rule,
        outstanding limits
      - Every ``top_*`` row (protocol checkers), ``regs_*``, ``dma_*``,
-       ``top_load``
-     - ``top_ring_records``
+       ``top_load``, ``top_ring_full``
+     -
    * - 2.3
      - Each reset alone, in mid-traffic, and an access in the first cycle
        after it ends
-     - ``top_resets``, ``top_sample_restart``, ``regs_*``,
-       ``ingest_resets*``, ``dma_seed*``, ``cmdq_seed*``,
-       ``corr_restart_*``, ``mitig_random_*``, ``dfe_seed*``,
+     - ``top_resets``, ``top_resets_channels``, ``top_sample_restart``,
+       ``top_loop_reset``, ``top_acq_resets`` (known failure),
+       ``top_time_resets``, ``regs_*``, ``ingest_resets*``, ``dma_seed*``,
+       ``cmdq_seed*``, ``corr_restart_*``, ``loop_reset``, ``acq_reset``,
+       ``time_resets``, ``mitig_random_*``, ``dfe_seed*``,
        ``common_async_fifo_*``, ``common_cdc_handshake_*``
-     - ``top_reset_channels``
+     -
    * - 3.1, 3.2
      - ADC codes and the 64-bit receiver count
      - ``ingest_stream``, ``ingest_carry``, ``ingest_ratios*``,
@@ -421,11 +568,12 @@ still planned, which do not exist yet.
      - Timebase restart, restart count and opening bound
      - ``ingest_resets*``, ``ingest_enable*``,
        ``ingest_restart_short_reset``, ``ingest_all_random``,
-       ``top_sample_restart``, ``top_resets``
-     - ``top_timebase_channels``
+       ``top_sample_restart``, ``top_resets``, ``top_resets_channels``
+     -
    * - 3.4
      - Clock-stop watchdog
-     - ``ingest_clock_stop``, ``top_clock_stop``, ``top_interrupts``
+     - ``ingest_clock_stop``, ``top_clock_stop``, ``top_interrupts``,
+       ``time_clock_stop``
      - ``top_clock_stop_channels``
    * - 3.4
      - ADC histograms
@@ -444,124 +592,194 @@ still planned, which do not exist yet.
      -
    * - 3.7
      - Pulse blanker, requantizer and window statistics
-     - ``mitig_random_*``, ``mitig_random_state``, ``top_sample_stats*``
+     - ``mitig_random_*``, ``mitig_random_state``, ``top_sample_stats*``,
+       ``top_notch_pulsed``
      -
    * - 3.7
-     - Adaptive notches (not built, pass-through)
-     - None
-     - ``mitig_notch``
+     - Adaptive notches: arithmetic, lock time, readback and depth
+     - ``mitig_notch_*``, ``top_notch_cw``, ``top_notch_sweep``,
+       ``top_notch_pair``, ``top_notch_pulsed``
+     -
    * - 3.8
      - Sample rings, block slots and the intact window
      - ``ring_engines1``, ``ring_engines2``, ``ring_engines4``,
-       ``ring_random_state``
-     - ``top_overrun``
+       ``ring_random_state``, ``top_overrun``, ``top_overrun_seed7``
+     -
+   * - 3.8
+     - A channel reads only complete blocks
+     - ``top_channel_start_lanes`` (starts three blocks ahead of the
+       newest sample), ``corr_*`` and ``top_channel_*`` (every dump against
+       its reference)
+     - A test that checks the wait itself
    * - 4.1, 4.2
      - Channel life cycle, configuration words, refused STARTs
-     - ``sched_all_*``, ``cmdq_*``
-     - ``top_channel_window``
+     - ``sched_all_*``, ``cmdq_*``, ``top_channel_window_start``,
+       ``top_channel_g1_min_epoch``
+     -
    * - 4.3 to 4.6
      - LFSR and memory codes, secondary codes, modulations, taps, carrier
        wipe-off and accumulators
-     - ``corr_random_*``, ``corr_memory_*``, ``corr_random_state_*``
-     - ``top_channels_open``
+     - ``corr_random_*``, ``corr_memory_*``, ``corr_random_state_*``,
+       ``top_channel_bands``, ``top_channel_prompt_accuracy``
+     -
    * - 4.7
      - Start on any lane, in the future or in the past, lengthened first
        epoch
-     - ``corr_random_*``, ``sched_all_*``
-     - ``top_channels_open``, ``top_g1_short_epoch``
+     - ``corr_random_*``, ``sched_all_*``, ``top_channel_start_lanes``,
+       ``top_channel_start_lanes_random_state``,
+       ``top_channel_g1_min_epoch``
+     -
    * - 4.8
      - Epoch-boundary updates, last push wins
      - ``corr_random_*``, ``sched_all_*``, ``sched_loop_present``,
-       ``cmdq_*``
-     - ``top_stage_merge``
+       ``cmdq_*``, ``top_channel_rate_split*``, ``top_channel_block_end``,
+       ``top_stage_merge``, ``top_loop_mid_group*``
+     -
    * - 4.9
      - Code slew and lengthened epochs
-     - ``corr_random_*``, ``sched_all_*``
-     - ``top_slew_wrap``, ``top_slew_backward_bit_grid``
+     - ``corr_random_*``, ``sched_all_*``, ``top_channel_slew_wrap``
+     - ``top_slew_backward_bit_grid``
    * - 4.10
      - Stop and retirement of queued commands
-     - ``corr_random_*``, ``sched_all_*``, ``cmdq_*``
-     - ``top_queue_retire``
+     - ``corr_random_*``, ``sched_all_*``, ``cmdq_*``,
+       ``top_channel_queue_retire``, ``top_queue_full``
+     -
    * - 4.11
      - Overrun
-     - ``corr_overrun_l8``, ``sched_all_*``
-     - ``top_overrun``, ``top_overcommit``
+     - ``corr_overrun_l8``, ``sched_all_*``, ``top_overrun``,
+       ``top_overrun_seed7``, ``top_ring_full``
+     - ``top_overcommit``
    * - 4.12
      - Order of dumps and status records
-     - ``corr_*``, ``sched_all_*``, ``cmdq_*``
-     - ``top_channels_open``
+     - ``corr_*``, ``sched_all_*``, ``cmdq_*``, ``top_channel_*``
+     -
    * - 5.1, 5.2
      - Command format and entry checks
-     - ``cmdq_*``, ``regs_seed*``, ``top_interrupts``
+     - ``cmdq_*``, ``regs_seed*``, ``top_interrupts``, ``top_ring_error``
      - ``top_commands``
    * - 5.3, 5.4
      - Outcomes, queue depth, ``CMD_LEVEL`` and ``CMD_REFUSED``
-     - ``cmdq_*``, ``top_interrupts``
-     - ``top_queue_retire``
+     - ``cmdq_*``, ``top_interrupts``, ``top_channel_deadline*``,
+       ``top_queue_full``
+     -
+   * - 6.1, 6.2
+     - Loop records, order, mode entry and loop state from status records
+     - ``loop_random_*``, ``loop_bypass``, ``top_loop_dump_disabled``,
+       ``top_stage_merge``
+     -
+   * - 6.3, 6.4
+     - CORDIC and discriminators
+     - ``loop_cordic_atan``, ``loop_discriminators``,
+       ``loop_atan_accuracy`` (model)
+     -
+   * - 6.5 to 6.7
+     - Loop filters, C/N0 estimate, lock detectors, bandwidth switching
+     - ``loop_filters``, ``loop_bandwidth``, ``top_loop_pull_in``,
+       ``top_loop_cn0_steps``
+     -
+   * - 6.8, 6.9
+     - Tong search and bump-jump, with the hold-off epoch
+     - ``loop_tong``, ``loop_bump``, ``top_loop_tong``, ``top_loop_bump``
+     -
+   * - 6.10 to 6.12
+     - Open and bypass modes, updates, reset, stop and restart
+     - ``loop_bypass``, ``loop_reset``, ``loop_random_state``,
+       ``top_stage_merge``, ``top_loop_reset``
+     -
    * - 6
-     - Loop engine (not built)
-     - None
-     - ``loop_atan_accuracy``, ``loop_tong_dismiss``, ``loop_bump_jump``,
-       ``top_loop_tracking``
+     - Loop engine rate of one record every 32 cycles
+     - ``loop_throughput``, ``top_loop_occupancy``
+     -
    * - 7.1, 7.2
-     - Ring pointers, full ring, errors, discards, interrupt coalescing
-     - ``dma_*``
-     - ``top_ring_records``, ``top_ring_error``
+     - Ring pointers, full ring, errors, discards, re-enable, interrupt
+       coalescing
+     - ``dma_*``, ``top_ring_full``, ``top_ring_error``
+     -
    * - 7.3 to 7.5
      - Record header, dump, status and channel-stop records
-     - ``corr_*``, ``cmdq_*``, ``sched_all_*``
-     - ``top_channels_open``
+     - ``corr_*``, ``cmdq_*``, ``sched_all_*``, ``top_channel_*``
+     -
    * - 7.6
      - Measurement records
-     - ``corr_*`` (TIC latch record of the engine)
-     - ``time_tic``, ``time_event``, ``time_pps``,
-       ``top_timebase_channels``
+     - ``corr_*`` (engine latch record), ``time_*``, ``top_time_*``
+     -
    * - 7.7, 7.8
-     - Acquisition and snapshot records (not built)
-     - None
-     - ``acq_search``, ``acq_snapshot``
+     - Acquisition and snapshot records
+     - ``acq_*``, ``top_acq_search_*``, ``top_acq_raw_capture``,
+       ``top_acq_errors*``
+     -
    * - 8.1 to 8.10
      - Access rules, reset values and access types of every register
      - ``top_register_map*``, ``regs_*``
      -
    * - 8.4
      - Engine busy and total counters
-     - ``sched_all_*``, ``regs_*``
-     - ``top_occupancy_l5``
+     - ``sched_all_*``, ``regs_*``, ``top_occupancy``
+     -
    * - 8.6, 8.7
      - Channel window and loop bandwidth table
-     - ``sched_all_*``, ``regs_*``
-     - ``top_channel_window``
+     - ``sched_all_*``, ``regs_*``, ``top_channel_window_start``,
+       ``top_loop_cn0_steps``
+     -
    * - 8.8
      - Acquisition registers held while a job runs
-     - ``regs_*`` (job stand-in)
-     - ``acq_search``
+     - ``regs_*`` (job stand-in), ``acq_errors``, ``top_acq_errors``
+     -
    * - 8.10
      - Code-memory and snapshot loads, load errors
-     - ``dma_*``, ``top_load``, ``top_resets``
-     - ``top_codemem_load``, ``acq_snapshot``
+     - ``dma_*``, ``top_load``, ``top_resets``, ``top_ring_error``,
+       ``acq_snapshot``
+     - ``top_codemem_load``
    * - 9
      - Interrupt sources, mask, W1C and outputs
      - ``top_interrupts``, ``regs_*``, ``dma_*``
      -
+   * - 10.1, 10.2
+     - Jobs, ring and raw captures, mixer and decimator
+     - ``acq_capture``, ``acq_decim``, ``acq_overrun``, ``acq_snapshot``,
+       ``top_acq_raw_capture``, ``top_acq_search_*``
+     -
+   * - 10.3
+     - Transforms, block floating point, error bound
+     - ``acq_fft_*``, ``acq_model_fft`` (model)
+     -
+   * - 10.4, 10.5
+     - Doppler bins, code spectra and cache slots, accumulation and peaks
+     - ``acq_search_*``, ``acq_engine_*``, ``top_acq_search_*``,
+       ``top_acq_handover``
+     -
+   * - 10.6, 10.7
+     - Snapshot transfers, abort, restart and errors
+     - ``acq_snapshot``, ``acq_errors*``, ``acq_reset``,
+       ``acq_engine_abort``, ``acq_search_abort``, ``top_acq_errors*``,
+       ``top_acq_resets`` (known failure)
+     -
    * - 10
-     - Acquisition (not built)
-     - None
-     - ``acq_search``, ``acq_throughput``, ``acq_detection``,
-       ``top_acq_match``
+     - Search throughput and detection
+     - ``acq_engine_throughput*``, ``top_acq_throughput``,
+       ``acq_model_detection`` (known failure)
+     - ``top_acq_match``
    * - 11.1
-     - TIC (the time unit is not built)
-     - ``corr_*`` (engine latch at a TIC sample on any lane)
-     - ``time_tic``, ``top_tic_mid_block``, ``top_tic_late_start``,
-       ``top_tic_carrier_cycles``, ``top_tic_common_sample``
-   * - 11.2, 11.3
-     - Events and PPS (not built)
-     - None
-     - ``time_event``, ``time_pps``
-
-Note that ``top_load`` can check the read bursts and the load status only.
-The code memory is not in ``kg_top`` yet, so the loaded words cannot be read
-back.
+     - TIC generation, spacing, periodic TICs and refusal
+     - ``time_tic_rounding``, ``time_tic_periodic``, ``time_all_*``,
+       ``top_time_tic_periodic``
+     -
+   * - 11.2 to 11.4
+     - Pending channels, latched state and record order
+     - ``time_tic_pending``, ``corr_*`` (latch at a TIC sample on any
+       lane), ``top_time_tic_common``, ``top_time_tic_mid_block``,
+       ``top_time_tic_late_start``, ``top_time_tic_stop_pending`` (known
+       failure)
+     -
+   * - 11.5, 11.6
+     - Event tags and PPS
+     - ``time_events``, ``time_event_burst``, ``time_pps``,
+       ``top_time_event``, ``top_time_pps``
+     -
+   * - 11.7
+     - Resets, restarts and clock stop of the time unit
+     - ``time_resets``, ``time_clock_stop``, ``top_time_resets``
+     -
 
 2.2 Requests that meet
 ----------------------
@@ -577,32 +795,46 @@ table with their tests.
      - Tests today
      - Tests planned
    * - A command for epoch ``c`` or ``c + 1``
-     - ``cmdq_*``
+     - ``cmdq_*``, ``top_channel_deadline``, ``top_channel_deadline_seed5``
      - ``top_commands``
    * - Push to a full queue
-     - ``cmdq_*``, ``top_interrupts``
+     - ``cmdq_*``, ``top_interrupts``, ``top_queue_full``
      -
+   * - Push to a full queue of a command that would fail its entry checks
+     - ``cmdq_*``, whose reference applies the full test first
+     - A directed case in ``top_queue_full``
    * - Two pushes for one channel
      - ``cmdq_*``
      -
    * - A channel stops with commands queued
-     - ``cmdq_*``, ``sched_all_*``
-     - ``top_queue_retire``
+     - ``cmdq_*``, ``sched_all_*``, ``top_channel_queue_retire``,
+       ``top_queue_full``
+     -
    * - Full ring
+     - ``dma_*``, ``top_ring_full``
+     -
+   * - Records for a ring that firmware has disabled
      - ``dma_*``
-     - ``top_ring_records``
-   * - AXI error on a ring write
-     - ``dma_*``
-     - ``top_ring_error``
+     - A ``top_ring_full`` case
+   * - AXI error on a ring write, and re-enable
+     - ``dma_*``, ``top_ring_error``
+     -
+   * - ``ENABLE`` = 1 written to an enabled ring, or meeting a write error
+     - None
+     - ``dma_*`` case
+   * - A channel whose next block is still being written
+     - ``top_channel_start_lanes``, ``corr_*``
+     -
    * - Core reset during an AXI4 burst
-     - ``dma_*``, ``top_resets``
-     - ``top_ring_records``
+     - ``dma_*``, ``top_resets``, ``top_resets_channels``
+     -
    * - ADC reset or ``ENABLE`` cleared while channels run
-     - ``sched_all_*``, ``corr_restart_*``
+     - ``sched_all_*``, ``corr_restart_*``, ``top_resets_channels``,
+       ``top_queue_full``
      - ``top_timebase_channels``
    * - Channel-window write to an active channel
-     - ``sched_all_*``, ``regs_*``
-     - ``top_channel_window``
+     - ``sched_all_*``, ``regs_*``, ``top_channel_window_start``
+     -
    * - Code-memory load into words an active channel uses
      - ``sched_codemem*`` (load writes between client reads)
      - ``top_codemem_load``
@@ -612,15 +844,29 @@ table with their tests.
    * - A source event and the W1C of its bit in one cycle
      - ``regs_*``
      -
-   * - A TIC with two TICs pending
-     - None
-     - ``time_tic``
-   * - A channel starts after a TIC sample
-     - None
-     - ``top_tic_late_start``
-   * - A pending channel stops before latching
-     - None
-     - ``time_tic``, ``top_tic_late_start``
+   * - A TIC with two TICs pending, ``TIC_NOW`` with an armed TIC, two TICs
+       closer than 8,192 counts
+     - ``time_tic_periodic``, ``time_all_*``, ``top_time_tic_periodic``
+     -
+   * - A START near a TIC, a channel that starts after a TIC sample, a
+       pending channel that stops before latching
+     - ``time_tic_pending``, ``top_time_tic_late_start``,
+       ``top_time_tic_stop_pending`` (known failure)
+     -
+   * - A ``PPS_STEP`` less than 16 counts before an edge, event and PPS
+       FIFOs full
+     - ``time_pps``, ``time_event_burst``, ``top_time_pps``,
+       ``top_time_event``
+     -
+   * - ``ACQ_CTRL.START`` while a job runs, ``ABORT`` or a restart as a job
+       ends
+     - ``acq_errors*``, ``acq_engine_abort``, ``top_acq_errors*``
+     -
+   * - Snapshot loads that meet a job, and a ``LOAD_CTRL`` start during a
+       snapshot-from-memory job
+     - ``acq_snapshot`` (a firmware load running when a snapshot-from-memory
+       job starts)
+     - Direct loads into samples a job reads or writes
 
 2.3 Corner cases
 ----------------
@@ -629,8 +875,7 @@ The corner cases named in the requirements are listed in the following
 table. The corner-case counts that ``tb_corr`` and ``tb_sched`` print at
 the end of a run (epoch ends per lane, TICs per lane, slews, rate
 boundaries, stops by reason) are not required to be non-zero, so a seed
-that misses a case still passes. The planned cover points of section 3.2
-close this.
+that misses a case still passes.
 
 .. list-table::
    :header-rows: 1
@@ -640,29 +885,29 @@ close this.
      - Tests today
      - Tests planned
    * - An epoch ending mid-group on the epoch a rate command names
-     - ``corr_random_*``, ``corr_memory_*``, ``corr_random_state_l8``.
-       Rate commands land on random epochs whose ends fall on any lane, and
-       every record and write-back is compared with ``corr_ref.c``.
-     - ``top_rate_mid_group``, cover point ``cg_epoch_end``
+     - ``corr_random_*``, ``corr_memory_*``, ``corr_random_state_l8``,
+       with rate commands on random epochs whose ends fall on any lane.
+       ``top_channel_rate_split*`` at the top, and ``top_loop_mid_group*``
+       with loop rates.
+     - Cover point ``cg_epoch_end``
    * - A slew across the primary and secondary code wrap
      - ``corr_random_*``, with slews of whole code lengths plus a fraction,
        primary codes from 3 chips and secondary codes up to 128 chips.
        ``sched_all_*``, with slews in both directions on minimum-length
-       epochs and short codes against the testbench reference.
-     - ``top_slew_wrap``, ``top_slew_backward_bit_grid``, cover point
-       ``cg_slew``
+       epochs. ``top_channel_slew_wrap`` at the top.
+     - ``top_slew_backward_bit_grid``, cover point ``cg_slew``
    * - A TIC inside a half-processed block
      - ``corr_random_*``, with the TIC sample anywhere in the first six
-       blocks of a channel and the latch record compared with
-       ``corr_ref.c``
-     - ``top_tic_mid_block``, cover point ``cg_tic``
+       blocks of a channel. ``top_time_tic_mid_block``, with TICs while the
+       engines hold the channels.
+     - Cover point ``cg_tic``
    * - Overcommitted channels forcing overrun
-     - ``corr_overrun_l8`` (block overwritten while it is read).
-       ``sched_all_*`` (block ``B - 7`` stops the channel, ``B - 6`` runs,
-       and random overruns).
-     - ``top_overcommit``, ``top_overrun``
+     - ``corr_overrun_l8``, ``sched_all_*``, ``top_overrun``,
+       ``top_overrun_seed7`` (one engine of four lanes), ``top_ring_full``
+     - ``top_overcommit``
    * - The ADC clock stopping and restarting
-     - ``ingest_clock_stop``, ``top_clock_stop``, ``top_interrupts``
+     - ``ingest_clock_stop``, ``time_clock_stop``, ``top_clock_stop``,
+       ``top_interrupts``, ``top_time_event``, ``top_time_pps``
      - ``top_clock_stop_channels``
 
 In ``top_overcommit``, more L5/E5a channels are started than the engines can
@@ -676,7 +921,7 @@ must continue without a gap once it restarts.
 --------------------------
 
 Each finding of ``doc/design_review.rst`` names a covering test. The rows
-that cover a finding at unit level today, under other names, are listed in
+that cover each finding today, under the names they now have, are listed in
 the following table.
 
 .. list-table::
@@ -688,49 +933,51 @@ the following table.
      - Rows today
    * - 1
      - ``acq_throughput``
-     - None
+     - ``acq_engine_throughput``, ``top_acq_throughput``
    * - 2
      - ``top_stage_merge``
-     - ``sched_all_*`` and ``sched_loop_present`` (stage merge with a loop
-       stand-in)
+     - ``sched_all_*``, ``sched_loop_present``, ``top_stage_merge``
    * - 3
      - ``top_tic_late_start``
-     - None
+     - ``top_time_tic_late_start``, ``time_tic_pending``
    * - 4
      - ``ring_slot_tag``, ``top_overrun``
-     - ``ring_engines*`` (slot tag checked at block reads),
-       ``corr_overrun_l8``, ``sched_all_*``
+     - ``ring_engines*``, ``corr_overrun_l8``, ``sched_all_*``,
+       ``top_overrun``, ``top_overrun_seed7``
    * - 5
      - ``sched_slew``, ``top_slew_wrap``
-     - ``sched_all_*`` (slew positioning), ``corr_random_*``
+     - ``sched_all_*``, ``corr_random_*``, ``top_channel_slew_wrap``
    * - 6
      - ``sched_four_engine_pick``
      - ``sched_all_e4``, ``sched_all_e4_seed6``, ``sched_all_e4_ch16``,
        ``sched_all_e4_ch128``
    * - 7
      - ``top_queue_retire``
-     - ``cmdq_*`` (retirement and a full queue), ``sched_all_*`` (stops)
+     - ``cmdq_*``, ``sched_all_*``, ``top_channel_queue_retire``,
+       ``top_queue_full``
    * - 8
      - ``top_codemem_load``
-     - ``sched_codemem*``
+     - ``sched_codemem*``, ``top_load``
    * - 9
      - ``top_slew_backward_bit_grid``
-     - ``sched_all_*`` (backward slews), ``corr_random_*``
+     - ``sched_all_*`` (backward slews), ``corr_random_*``,
+       ``top_channel_slew_wrap``
    * - 10
      - ``top_tic_carrier_cycles``
-     - ``corr_*`` (whole carrier cycles in write-back and latch records)
+     - ``corr_*`` (whole carrier cycles in write-back and latch records),
+       ``top_time_tic_common``, ``top_time_tic_mid_block``
    * - 11
      - ``ingest_restart_short_reset``
      - ``ingest_restart_short_reset``
    * - 12
      - ``top_g1_short_epoch``
-     - ``corr_random_*``, ``sched_all_*`` (256-chip G1 epochs)
+     - ``corr_random_*``, ``sched_all_*``, ``top_channel_g1_min_epoch``
    * - 13
      - ``loop_tong_dismiss``
-     - None
+     - ``loop_tong``, ``top_loop_tong``
    * - 14
      - ``top_tic_common_sample``
-     - None
+     - ``top_time_tic_common``
 
 3 Coverage closure
 ==================
@@ -962,12 +1209,12 @@ per read port). Covergroups use plain coverpoints and crosses without
 =========
 
 The targets of the requirements are listed in the following table with the
-make target and test row that measure each. A figure is quoted in the
-documents only once that row has measured it.
+make target and test row that measure each. A figure is quoted only where
+that row has measured it, from the row's log.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 30 22 48
 
    * - Target
      - Measured by
@@ -975,54 +1222,61 @@ documents only once that row has measured it.
    * - Prompt correlation within 0.1 dB of a double-precision correlation of
        the same samples
      - ``make test``, row ``top_channel_prompt_accuracy``
-     - Measured: 0.0315 dB worst over 16 epochs of two channels.
+     - Measured: 0.0387 dB worst over 16 epochs.
    * - Arctangent within 2^-12 cycle of double-precision atan2
-     - ``make test``, row ``loop_atan_accuracy`` (planned)
-     - Not measurable. The loop engine is not built and its fixed-point
-       arithmetic is not specified.
+     - ``make test``, row ``loop_cordic_atan``
+     - Measured on the design's CORDIC: 1.239e-05 cycle worst over 26,931
+       vectors, 0.051 of the limit. The model's own arctangent, measured by
+       ``loop_atan_accuracy`` over 214,662 pairs, is 1.250e-05 cycle at
+       worst.
    * - With 128 channels on L5/E5a and acquisition running, no ring overrun
        over 5 ms of samples and engine occupancy at most 80%, from the
        engine counters
-     - ``make test``, row ``top_occupancy``
-     - Measured without acquisition, which is not built: 58.5% on each of
-       the two engines over 5 ms, and no overrun.
+     - ``make test``, row ``top_acq_occupancy``
+     - Not measured. The row has not finished within the runner's 600 s
+       limit. Without acquisition, ``top_occupancy`` measured 58.5% on each
+       engine over 5 ms and no overrun, and ``top_loop_occupancy`` the same
+       with every channel tracking.
    * - A 41-bin, 16,384-point search sustains at least 1.8 samples per
        cycle
-     - ``make test``, row ``acq_throughput`` (planned)
-     - Not measurable. The acquisition engine is not built.
+     - ``make test``, row ``acq_engine_throughput``
+     - Measured: 1,376,503 cycles in ``ACQ_CYCLES``, 1.952 samples per
+       cycle. ``top_acq_throughput`` measured 1.952 at the top as well.
    * - At 42 dB-Hz (1 ms coherent, four noncoherent), at least 95% of 200
        seeded cases detected with code phase within one sample and Doppler
        within one bin, scored on the bit-exact model. The RTL matches the
        model on ten cases, and misses are printed.
-     - ``make test``, rows ``acq_detection`` (model) and ``top_acq_match``
-       (planned)
-     - Not measurable. Neither the acquisition engine nor the model's
-       acquisition path exists, and the fixed-point arithmetic of the
-       transform is not specified yet.
+     - ``make test``, rows ``acq_model_detection`` (model) and
+       ``top_acq_match`` (planned)
+     - Not yet measured. ``acq_model_detection`` is a known failure: its
+       last run ended at the 600 s limit after 67 of the 200 cases, each
+       printed as a miss with a peak of zero. ``top_acq_match`` does not
+       exist yet.
 
 5 Not covered yet
 =================
 
 The following is not covered by any test today.
 
-* ``top_channel_deadline`` and ``top_overrun`` cannot compare with the
-  channel model after a late command or a stop, because the model rolls back
-  past records the scoreboard has already taken.
-* The loop engine, the acquisition engine, the measurement and time unit and
-  the adaptive notches are not built, and neither are their tests or the
-  parts of the model they need.
-* Ring errors, full rings and coalescing are checked only in ``tb_dma``.
-  At the top, records reach the dump ring but no error is injected there.
-* At the top, only ``top_register_map_small_build`` and the four
-  ``top_channel_rate_split`` rows run builds other than the default.
-* ``corr_ref.c`` and the channel model are two references for the same
-  arithmetic, and no test compares them.
+* The detection target and the ten-case match of the design against the
+  model (section 4).
+* The occupancy target with acquisition running (section 4).
+* ``acq_model_detection``, ``top_acq_resets`` and
+  ``top_time_tic_stop_pending`` are known failures.
+* Mutant ``m035`` survives its test, and both waivers are used.
+* The tests named as planned in section 2, among them the wait of a channel
+  on an incomplete block, a push of a failing command to a full queue at the
+  top, a ring that firmware keeps disabled, and a write of ``ENABLE`` to an
+  enabled ring.
+* ``corr_ref.c`` and the channel model, ``loop_ref.c`` and the loop model,
+  and ``notch_ref.c`` and the notch model are pairs of references for the
+  same arithmetic, and no test compares them.
+* The checkers of the loop engine, the time unit and the notches hold no
+  cover property.
 * The corner-case counts printed by ``tb_corr`` and ``tb_sched`` are not
-  required to be non-zero, and the planned cover points do not exist yet.
+  required to be non-zero.
 * The throughput figures that ``tb_corr`` prints read signals inside the
   engine. They are informative and are not a check.
-* No line, branch or cover-point figure has been recorded, and no formal
-  proof has been written. ``make coverage`` is not part of CI.
 * ``check_model.py`` and ``check_channel.py`` are not run by ``make test``
   or by CI.
 * The gate-level runs (one top-level test on the synthesized netlist, and
