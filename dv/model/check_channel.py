@@ -824,6 +824,70 @@ def check_entry(model, memory):
 
 
 # ============================================================================
+# Reruns over records taken already
+# ============================================================================
+
+
+def check_rerun(model, memory, rng):
+    """A rollback over records the caller took must remake them unchanged."""
+    cfg = channel_set()[0]
+    cfg.update(n0=0, e0=0, commands=[], code_rate=rate(0.45))
+    samples_i = rng.integers(-7, 8, size=40000)
+    samples_q = rng.integers(-7, 8, size=40000)
+    buffer = (ctypes.c_uint * 16)()
+
+    def run(commands, stop=None):
+        """Takes dumps as they come and pushes each command for the epoch the
+        model has begun. Returns the model errors and the dumps taken."""
+        model.kgm_chan_reset()
+        memory.load(model)
+        for word, value in enumerate(config_words(cfg)):
+            model.kgm_chan_config(0, word, value)
+        model.kgm_chan_push(0, START, 0, 1, 0, 0, 0)
+        taken = []
+        pending = list(commands)
+        stop_index = None
+        for index in range(len(samples_i)):
+            model.kgm_band_sample(0, index, int(samples_i[index]), int(samples_q[index]))
+            while stop_index is None and model.kgm_chan_record_pop(0, buffer):
+                if buffer[0] & 15 == 1:
+                    last = (buffer[2] >> 24) | (buffer[3] << 8)
+                    taken.append((buffer[1], last))
+            if pending and taken and taken[-1][0] == pending[0][1] - 1:
+                opcode, epoch, tag, applied = pending.pop(0)
+                model.kgm_chan_push(0, opcode, 0, tag, epoch, rate(0.001), 0)
+                model.kgm_chan_resolve(0, tag, applied)
+            # The stop is heard well after its sample, as from the ring
+            if stop is not None and stop_index is None and len(taken) >= stop[0]:
+                stop_index = stop[1](taken)
+            if stop_index is not None and index == max(stop_index, taken[-1][1]) + 3000:
+                model.kgm_chan_stop(0, STOP_OVERRUN, stop_index)
+        return model.kgm_chan_errors(), taken
+
+    cases = [
+        ("rate applied after the dump before its epoch was taken",
+         [(CARRIER_RATE, 3, 20, 1), (CODE_RATE, 6, 21, 0)], None, 0),
+        ("STOP applied after that dump was taken without FINAL",
+         [(STOP, 4, 22, 1)], None, 1),
+        ("overrun in the epoch after the dumps taken", [], (5, lambda t: t[-1][1] + 40), 0),
+        ("overrun two epochs before the newest dump taken", [], (5, lambda t: t[-3][1] + 1), 2),
+    ]
+    failures = 0
+    print(f"reruns: the model errors printed next are expected, "
+          f"{sum(case[3] for case in cases)} in all", flush=True)
+    for name, commands, stop, want in cases:
+        errors, taken = run(commands, stop)
+        if errors != want or len(taken) < 4:
+            failures += 1
+            print(f"rerun, {name}: {errors} model errors, expected {want} "
+                  f"({len(taken)} dumps taken)")
+    print(f"reruns over taken records: {len(cases)} cases "
+          f"{'match' if failures == 0 else 'MISMATCH'}")
+    model.kgm_chan_reset()
+    return failures
+
+
+# ============================================================================
 # Prompt against double precision
 # ============================================================================
 
@@ -886,17 +950,26 @@ def main():
     rng = np.random.default_rng(args.seed)
     model = load_model(args.build)
     memory = CodeMemory(rng)
+    # Each check starts with a model reset, which clears the error count, so
+    # the errors are read after each.
+    def model_errors(name):
+        errors = model.kgm_chan_errors()
+        if errors:
+            print(f"model errors in {name}: {errors}")
+        return errors
+
     failures = check_entry(model, memory)
+    failures += model_errors("entry checks")
     failures += check_channels(model, rng, memory)
+    failures += model_errors("directed channels")
     for round_number in range(args.random):
         print(f"random set {round_number + 1}")
         channels, lengths = random_set(rng, memory)
         failures += check_channels(model, rng, memory, channels, lengths)
+        failures += model_errors(f"random set {round_number + 1}")
+    failures += check_rerun(model, memory, rng)
     failures += check_prompt(model, memory, rng)
-    errors = model.kgm_chan_errors()
-    if errors:
-        print(f"model errors: {errors}")
-    failures += errors
+    failures += model_errors("prompt")
     print("PASS" if failures == 0 else f"FAIL ({failures})")
     return 1 if failures else 0
 

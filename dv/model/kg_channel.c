@@ -3,6 +3,7 @@
  * ========================================================================== */
 
 #include "kg_channel.h"
+#include "kg_loop_model.h"
 
 #include <math.h>
 #include <stdint.h>
@@ -134,11 +135,13 @@ typedef struct {
     int                have_newest;
     uint32_t           newest_epoch;
     unsigned long long stop_next;
+    int                stop_reason;
     phase_t            phase;
     sums_t             sums;
     sums_t             ended;
     int                queue_count;
     command_t          queue[QUEUE_DEPTH];
+    kgl_state_t        loop;
 } run_t;
 
 /* Taken when an epoch end is found, before its dump and updates */
@@ -151,13 +154,30 @@ typedef struct {
     int                post_valid;
 } checkpoint_t;
 
+/* A record is known by its kind and key: the epoch of a dump, the serial
+ * of a command status, 0 for a channel stop. */
 typedef struct {
     unsigned long long seq;
     int                processing;
     uint32_t           words[KGC_RECORD_WORDS];
     int                is_dump;
     double             prompt[2];
+    unsigned long long key;
+    int                order_reported;
 } record_t;
+
+/* A record the caller has taken, kept while a rollback can reach it */
+typedef struct {
+    unsigned long long seq;
+    unsigned long long key;
+    uint32_t           words[KGC_RECORD_WORDS];
+} taken_t;
+
+typedef struct {
+    taken_t           *items;
+    size_t             count;
+    size_t             capacity;
+} taken_list_t;
 
 typedef struct {
     unsigned long long serial;
@@ -196,7 +216,6 @@ typedef struct {
     size_t             record_head;
     size_t             record_tail;
     size_t             record_capacity;
-    unsigned long long popped_seq;
     unsigned long long tic_latest;
     int                tic_answered;
     double             last_prompt[2];
@@ -204,6 +223,11 @@ typedef struct {
     retired_t          retired[RETIRED_LOG];
     int                retired_next;
     int                retired_count;
+
+    /* Records taken since the oldest checkpoint, and those a rollback
+     * undid, which the rerun must make again word for word */
+    taken_list_t       taken;
+    taken_list_t       replay;
 } channel_t;
 
 typedef struct {
@@ -324,9 +348,119 @@ static int channel_number(const channel_t *ch)
  * Records
  * ========================================================================== */
 
-static record_t *record_new(channel_t *ch, int processing)
+static void taken_add(taken_list_t *list, unsigned long long seq,
+                      const record_t *record)
 {
-    record_t *record;
+    taken_t *entry;
+
+    if (list->count == list->capacity) {
+        size_t capacity = list->capacity ? 2 * list->capacity : 64;
+        taken_t *grown = (taken_t *)realloc(list->items, capacity * sizeof(taken_t));
+        if (!grown) {
+            fprintf(stderr, "kg_channel: out of memory\n");
+            exit(2);
+        }
+        list->items = grown;
+        list->capacity = capacity;
+    }
+    entry = &list->items[list->count++];
+    entry->seq = seq;
+    entry->key = record->key;
+    memcpy(entry->words, record->words, sizeof(entry->words));
+}
+
+static void taken_remove(taken_list_t *list, size_t index)
+{
+    memmove(&list->items[index], &list->items[index + 1],
+            (list->count - index - 1) * sizeof(taken_t));
+    list->count--;
+}
+
+static int record_kind_of(const uint32_t *words)
+{
+    return (int)(words[0] & 15u);
+}
+
+static const char *kind_name(int kind)
+{
+    switch (kind) {
+    case KGC_KIND_DUMP:
+        return "dump";
+    case KGC_KIND_STATUS:
+        return "status";
+    case KGC_KIND_STOP:
+        return "channel stop";
+    default:
+        return "record";
+    }
+}
+
+static void record_print(const char *what, const uint32_t *words)
+{
+    int w;
+
+    fprintf(stderr, "kg_channel:   %-6s", what);
+    for (w = 0; w < KGC_RECORD_WORDS; w++)
+        fprintf(stderr, " %08x", words[w]);
+    fprintf(stderr, "\n");
+}
+
+/* A rerun after a rollback remakes the records the caller took already.
+ * Such a record is not queued again, because the hardware wrote it once,
+ * and it must come out as it was taken. */
+static int replay_match(channel_t *ch, const record_t *record)
+{
+    int kind = record_kind_of(record->words);
+    size_t k;
+
+    for (k = 0; k < ch->replay.count; k++) {
+        const taken_t *entry = &ch->replay.items[k];
+        char text[160];
+
+        if (record_kind_of(entry->words) != kind || entry->key != record->key)
+            continue;
+        if (memcmp(entry->words, record->words, sizeof(entry->words)) != 0) {
+            snprintf(text, sizeof(text),
+                     "after the outcome the hardware reported, the %s for epoch %u "
+                     "differs from the one taken already from the ring",
+                     kind_name(kind), kind == KGC_KIND_DUMP ? record->words[1]
+                                                            : record->words[2]);
+            model_error(text, channel_number(ch));
+            record_print("taken", entry->words);
+            record_print("rerun", record->words);
+        }
+        taken_remove(&ch->replay, k);
+        taken_add(&ch->taken, record->seq, record);
+        return 1;
+    }
+    return 0;
+}
+
+/* Records a rerun did not make again, reported once the channel stops */
+static void replay_leftover(channel_t *ch)
+{
+    size_t k;
+
+    for (k = 0; k < ch->replay.count; k++) {
+        const taken_t *entry = &ch->replay.items[k];
+        char text[160];
+        int kind = record_kind_of(entry->words);
+
+        snprintf(text, sizeof(text),
+                 "a %s taken from the ring (epoch %u) is not made again after the "
+                 "outcome or stop the hardware reported",
+                 kind_name(kind), kind == KGC_KIND_DUMP ? entry->words[1] : entry->words[2]);
+        model_error(text, channel_number(ch));
+        record_print("taken", entry->words);
+    }
+    ch->replay.count = 0;
+}
+
+static void record_add(channel_t *ch, record_t *draft)
+{
+    draft->seq = model.next_seq++;
+    if (draft->processing && replay_match(ch, draft))
+        return;
 
     if (ch->record_tail == ch->record_capacity) {
         size_t live = ch->record_tail - ch->record_head;
@@ -347,11 +481,7 @@ static record_t *record_new(channel_t *ch, int processing)
             ch->record_capacity = capacity;
         }
     }
-    record = &ch->records[ch->record_tail++];
-    memset(record, 0, sizeof(*record));
-    record->seq = model.next_seq++;
-    record->processing = processing;
-    return record;
+    ch->records[ch->record_tail++] = *draft;
 }
 
 static uint32_t header(const channel_t *ch, int kind, int band)
@@ -363,6 +493,26 @@ static uint32_t header(const channel_t *ch, int kind, int band)
 static int configured_band(const channel_t *ch)
 {
     return (int)(ch->config[WORD_CTRL] & 3u);
+}
+
+/* The loop model (kg_loop_model.c) is linked only by the tests that need
+ * it. Without it the PHASE_LOCK flag stays clear and no loop update is
+ * made, so a channel that enters tracking or Tong mode is an error. */
+#pragma weak kgl_record
+#pragma weak kgl_boundary
+
+static void loop_record(channel_t *ch, uint32_t *words, unsigned argument)
+{
+    unsigned opcode = (words[0] >> 24) & 15u;
+    unsigned mode = opcode == KGC_CMD_START ? (ch->config[WORD_CTRL] >> 7) & 3u : argument;
+
+    if (kgl_record) {
+        kgl_record(&ch->run.loop, ch->config, words, argument);
+        return;
+    }
+    if ((words[0] & 0x00FF000Fu) == KGC_KIND_STATUS &&
+        (opcode == KGC_CMD_START || opcode == KGC_CMD_LOOP_MODE) && (mode == 1 || mode == 2))
+        model_error("tracking or Tong mode without the loop model linked", channel_number(ch));
 }
 
 static void retire_log(channel_t *ch, const command_t *c, int status,
@@ -383,48 +533,63 @@ static void retire_log(channel_t *ch, const command_t *c, int status,
 static void emit_status(channel_t *ch, const command_t *c, int status,
                         int processing, int band)
 {
-    record_t *record = record_new(ch, processing);
+    record_t record;
 
-    record->words[0] = header(ch, KGC_KIND_STATUS, band) |
-                       ((uint32_t)status << 16) | ((uint32_t)(c->opcode & 15u) << 24);
-    record->words[1] = c->tag & 0xFFu;
-    record->words[2] = c->epoch;
-    record->words[3] = c->low;
-    record->words[4] = c->high;
+    memset(&record, 0, sizeof(record));
+    record.processing = processing;
+    record.key = c->serial;
+    record.words[0] = header(ch, KGC_KIND_STATUS, band) |
+                      ((uint32_t)status << 16) | ((uint32_t)(c->opcode & 15u) << 24);
+    record.words[1] = c->tag & 0xFFu;
+    record.words[2] = c->epoch;
+    record.words[3] = c->low;
+    record.words[4] = c->high;
+    loop_record(ch, record.words, c->argument);
+    record_add(ch, &record);
     if (processing)
-        retire_log(ch, c, status, record->seq);
+        retire_log(ch, c, status, record.seq);
 }
 
 static void emit_stop(channel_t *ch, int reason, uint32_t epoch,
                       unsigned long long next, int processing)
 {
-    record_t *record = record_new(ch, processing);
+    record_t record;
 
-    record->words[0] = header(ch, KGC_KIND_STOP, ch->band) | ((uint32_t)reason << 16);
-    record->words[2] = epoch;
-    record->words[3] = (uint32_t)next;
-    record->words[4] = (uint32_t)(next >> 32);
+    memset(&record, 0, sizeof(record));
+    record.processing = processing;
+    record.words[0] = header(ch, KGC_KIND_STOP, ch->band) | ((uint32_t)reason << 16);
+    record.words[2] = epoch;
+    record.words[3] = (uint32_t)next;
+    record.words[4] = (uint32_t)(next >> 32);
+    loop_record(ch, record.words, 0);
+    record_add(ch, &record);
 }
 
 static void emit_dump(channel_t *ch, const sums_t *sums)
 {
-    record_t *record;
+    record_t record;
     int t;
 
+    memset(&record, 0, sizeof(record));
+    record.processing = 1;
+    record.key = sums->epoch;
+    record.words[0] = header(ch, KGC_KIND_DUMP, ch->band) | ((uint32_t)sums->flags << 16);
+    record.words[1] = sums->epoch;
+    record.words[2] = (sums->count & 0xFFFFFFu) | ((uint32_t)(sums->last & 0xFFu) << 24);
+    record.words[3] = (uint32_t)(sums->last >> 8);
+    for (t = 0; t < TAPS; t++) {
+        record.words[4 + 2 * t] = sums->acc[t][0];
+        record.words[5 + 2 * t] = sums->acc[t][1];
+    }
+    record.is_dump = 1;
+    record.prompt[0] = sums->prompt[0];
+    record.prompt[1] = sums->prompt[1];
+
+    /* The loop runs on dumps that are not written */
+    loop_record(ch, record.words, 0);
     if (!ch->dump_enable)
         return;
-    record = record_new(ch, 1);
-    record->words[0] = header(ch, KGC_KIND_DUMP, ch->band) | ((uint32_t)sums->flags << 16);
-    record->words[1] = sums->epoch;
-    record->words[2] = (sums->count & 0xFFFFFFu) | ((uint32_t)(sums->last & 0xFFu) << 24);
-    record->words[3] = (uint32_t)(sums->last >> 8);
-    for (t = 0; t < TAPS; t++) {
-        record->words[4 + 2 * t] = sums->acc[t][0];
-        record->words[5 + 2 * t] = sums->acc[t][1];
-    }
-    record->is_dump = 1;
-    record->prompt[0] = sums->prompt[0];
-    record->prompt[1] = sums->prompt[1];
+    record_add(ch, &record);
 }
 
 /* Retires every queued command with STOPPED, after the channel-stop record */
@@ -442,6 +607,8 @@ static void stop_channel(channel_t *ch, int reason, uint32_t epoch,
     run->boundary = 0;
     run->dump_pending = 0;
     run->stop_next = next;
+    run->stop_reason = reason;
+    replay_leftover(ch);
 }
 
 /* ==========================================================================
@@ -453,6 +620,20 @@ static checkpoint_t *checkpoint_at(channel_t *ch, int position)
     return &ch->checkpoints[(ch->checkpoint_first + position) % CHECKPOINTS];
 }
 
+/* Taken records older than every checkpoint are out of reach of a rollback */
+static void taken_prune(channel_t *ch)
+{
+    unsigned long long oldest = checkpoint_at(ch, 0)->seq;
+    size_t from;
+    size_t to = 0;
+
+    for (from = 0; from < ch->taken.count; from++) {
+        if (ch->taken.items[from].seq >= oldest)
+            ch->taken.items[to++] = ch->taken.items[from];
+    }
+    ch->taken.count = to;
+}
+
 static void checkpoint_add(channel_t *ch)
 {
     checkpoint_t *entry;
@@ -460,6 +641,7 @@ static void checkpoint_add(channel_t *ch)
     if (ch->checkpoint_count == CHECKPOINTS) {
         ch->checkpoint_first = (ch->checkpoint_first + 1) % CHECKPOINTS;
         ch->checkpoint_count--;
+        taken_prune(ch);
     }
     entry = checkpoint_at(ch, ch->checkpoint_count++);
     entry->epoch = ch->run.phase.epoch;
@@ -477,18 +659,27 @@ static void rollback(channel_t *ch, int position)
     int count;
     int i;
 
-    if (ch->popped_seq >= entry->seq && ch->popped_seq != 0) {
-        model_error("a record taken already is undone by a late command; "
-                    "records must be taken only after the hardware wrote them",
-                    channel_number(ch));
-    }
-
     if (ch->tic_answered && ch->tic_latest >= entry->begin) {
         model_error("a TIC latch answered already is undone by a late command",
                     channel_number(ch));
     }
 
-    /* Records of the undone samples */
+    /* Records taken already, which the rerun must make again */
+    to = 0;
+    for (from = 0; from < ch->taken.count; from++) {
+        const taken_t *taken = &ch->taken.items[from];
+        record_t record;
+        if (taken->seq < entry->seq) {
+            ch->taken.items[to++] = *taken;
+            continue;
+        }
+        memcpy(record.words, taken->words, sizeof(record.words));
+        record.key = taken->key;
+        taken_add(&ch->replay, taken->seq, &record);
+    }
+    ch->taken.count = to;
+
+    /* Records not taken yet */
     to = ch->record_head;
     for (from = ch->record_head; from < ch->record_tail; from++) {
         const record_t *record = &ch->records[from];
@@ -803,6 +994,11 @@ static int apply_boundary(channel_t *ch)
         return 0;
     }
 
+    /* Loop update of the epoch, under the commands of its type */
+    if (kgl_boundary)
+        run->sums.flags |= kgl_boundary(&run->loop, epoch, &have_code_rate, &code_rate,
+                                        &have_carrier_rate, &carrier_rate, &have_slew, &slew);
+
     /* Updates */
     if (have_code_rate)
         phase->code_rate = code_rate;
@@ -957,12 +1153,15 @@ static void start_channel(channel_t *ch, const command_t *c)
     ch->band = configured_band(ch);
     ch->checkpoint_count = 0;
     ch->checkpoint_first = 0;
+    ch->taken.count = 0;
+    ch->replay.count = 0;
     memset(run, 0, sizeof(*run));
 
     if (!config_valid(ch)) {
         emit_status(ch, c, KGC_STATUS_BAD_FIELD, 0, ch->band);
         emit_stop(ch, KGC_STOP_CONFIG, c->epoch, n0, 0);
         run->stop_next = n0;
+        run->stop_reason = KGC_STOP_CONFIG;
         return;
     }
 
@@ -1026,6 +1225,8 @@ void kgm_chan_reset(void)
     for (c = 0; c < KGC_CHANNELS_MAX; c++) {
         channel_t *ch = &model.channel[c];
         free(ch->records);
+        free(ch->taken.items);
+        free(ch->replay.items);
         memset(ch, 0, sizeof(*ch));
     }
     memset(model.codemem, 0, sizeof(model.codemem));
@@ -1313,23 +1514,50 @@ void kgm_band_sample(int band, unsigned long long index, int i, int q)
     kgm_band_sample_blanked(band, index, i, q, 0);
 }
 
+void kgm_chan_timebase(void)
+{
+    int band;
+    int c;
+
+    model_init();
+    for (c = 0; c < KGC_CHANNELS_MAX; c++) {
+        if (model.channel[c].run.active)
+            model_error("timebase restart with the channel still active", c);
+    }
+    for (band = 0; band < BANDS; band++)
+        model.history[band].have = 0;
+}
+
 /* ==========================================================================
  * Record entry points
  * ========================================================================== */
 
-static void record_take(channel_t *ch, unsigned *words16)
+/* Gives record `index` of the channel's queue to the caller */
+static void record_take(channel_t *ch, size_t index, unsigned *words16)
 {
-    const record_t *record = &ch->records[ch->record_head++];
+    record_t record = ch->records[index];
     int w;
 
+    memmove(&ch->records[index], &ch->records[index + 1],
+            (ch->record_tail - index - 1) * sizeof(record_t));
+    ch->record_tail--;
     for (w = 0; w < KGC_RECORD_WORDS; w++)
-        words16[w] = record->words[w];
-    if (record->processing && record->seq > ch->popped_seq)
-        ch->popped_seq = record->seq;
-    if (record->is_dump) {
-        ch->last_prompt[0] = record->prompt[0];
-        ch->last_prompt[1] = record->prompt[1];
+        words16[w] = record.words[w];
+    if (record.processing)
+        taken_add(&ch->taken, record.seq, &record);
+    if (record.is_dump) {
+        ch->last_prompt[0] = record.prompt[0];
+        ch->last_prompt[1] = record.prompt[1];
     }
+}
+
+static int status_applied(const record_t *record)
+{
+    unsigned opcode = (record->words[0] >> 24) & 15u;
+    unsigned status = (record->words[0] >> 16) & 0xFFu;
+
+    return record_kind_of(record->words) == KGC_KIND_STATUS &&
+           status == KGC_STATUS_APPLIED && opcode != KGC_CMD_START;
 }
 
 int kgm_record_pop(unsigned *words16)
@@ -1347,7 +1575,7 @@ int kgm_record_pop(unsigned *words16)
     }
     if (!best)
         return 0;
-    record_take(best, words16);
+    record_take(best, best->record_head, words16);
     return channel_number(best) + 1;
 }
 
@@ -1357,8 +1585,70 @@ int kgm_chan_record_pop(int channel, unsigned *words16)
 
     if (!ch || ch->record_head == ch->record_tail)
         return 0;
-    record_take(ch, words16);
+    record_take(ch, ch->record_head, words16);
     return 1;
+}
+
+int kgm_chan_take_next(int channel, unsigned *words16, int *applied_tag)
+{
+    channel_t *ch = channel_get(channel);
+    size_t applied = 0;
+    int have_applied = 0;
+    size_t k;
+
+    *applied_tag = -1;
+    if (!ch)
+        return 0;
+    for (k = ch->record_head; k < ch->record_tail; k++) {
+        record_t *record = &ch->records[k];
+
+        if (record_kind_of(record->words) == KGC_KIND_STATUS) {
+            if (!have_applied && status_applied(record) && !record->order_reported) {
+                applied = k;
+                have_applied = 1;
+            }
+            continue;
+        }
+        if (have_applied && record->is_dump) {
+            ch->records[applied].order_reported = 1;
+            *applied_tag = (int)(ch->records[applied].words[1] & 0xFFu);
+        }
+        record_take(ch, k, words16);
+        return 1;
+    }
+    return 0;
+}
+
+int kgm_chan_take_status(int channel, int opcode, int tag, unsigned epoch,
+                         unsigned *words16, int *ahead_kind, unsigned *ahead_epoch)
+{
+    channel_t *ch = channel_get(channel);
+    size_t k;
+
+    *ahead_kind = 0;
+    *ahead_epoch = 0;
+    if (!ch)
+        return 0;
+    for (k = ch->record_head; k < ch->record_tail; k++) {
+        const record_t *record = &ch->records[k];
+        int kind = record_kind_of(record->words);
+
+        if (kind != KGC_KIND_STATUS) {
+            if (*ahead_kind == 0) {
+                *ahead_kind = kind;
+                *ahead_epoch = kind == KGC_KIND_DUMP ? record->words[1] : record->words[2];
+            }
+            continue;
+        }
+        if ((int)((record->words[0] >> 24) & 15u) == (opcode & 15) &&
+            (int)(record->words[1] & 0xFFu) == (tag & 0xFF) && record->words[2] == epoch) {
+            record_take(ch, k, words16);
+            return 1;
+        }
+    }
+    *ahead_kind = 0;
+    *ahead_epoch = 0;
+    return 0;
 }
 
 void kgm_chan_prompt_double(int channel, double *i, double *q)
@@ -1392,12 +1682,21 @@ void kgm_chan_stop(int channel, int reason, unsigned long long next_index)
     }
 
     if (run->phase.n > next_index) {
+        int answered = ch->tic_answered && ch->tic_latest < next_index;
+
         position = checkpoint_find_sample(ch, next_index);
         if (position < 0) {
             model_error("stop sample older than the model's checkpoints", channel);
             return;
         }
+
+        /* The rerun up to the stop sample repeats every state before it, so
+         * TIC latches answered there still stand. */
+        if (answered)
+            ch->tic_answered = 0;
         rollback(ch, position);
+        if (answered)
+            ch->tic_answered = 1;
     }
     channel_run(ch, next_index);
     if (!run->active)
@@ -1471,6 +1770,68 @@ int kgm_chan_tic(int channel, unsigned long long tic_count, unsigned *words16)
     words16[7] = (uint32_t)(phase.carrier >> 32);
     words16[8] = phase.code_rate;
     words16[9] = (uint32_t)phase.carrier_rate;
+    return 1;
+}
+
+int kgm_chan_tic_state(int channel, unsigned long long tic_count, unsigned *fields16)
+{
+    channel_t *ch = channel_get(channel);
+    const run_t *run;
+    const checkpoint_t *entry;
+    unsigned long long sample;
+    phase_t phase;
+    int band;
+    int position;
+
+    memset(fields16, 0, KGC_RECORD_WORDS * sizeof(unsigned));
+    if (!ch || !ch->started)
+        return 0;
+    run = &ch->run;
+    band = ch->band == 3 ? 0 : ch->band;
+    sample = tic_count / (unsigned long long)band_decimation[band];
+    fields16[0] = (unsigned)band;
+    fields16[1] = (uint32_t)ch->start_index;
+    fields16[2] = (uint32_t)(ch->start_index >> 32);
+    fields16[3] = (unsigned)run->active | 2u;
+    if (sample < ch->start_index)
+        return 0;
+
+    if (!run->active && run->stop_next <= sample) {
+        fields16[13] = (unsigned)run->stop_reason;
+        fields16[14] = (uint32_t)run->stop_next;
+        fields16[15] = (uint32_t)(run->stop_next >> 32);
+        return 2;
+    }
+    if (run->active && sample >= run->phase.n)
+        return -1;
+
+    position = checkpoint_find_sample(ch, sample);
+    if (position < 0) {
+        model_error("TIC sample older than the model's checkpoints", channel);
+        return -1;
+    }
+    entry = checkpoint_at(ch, position);
+    if (!entry->post_valid)
+        return -1;
+    phase = entry->post;
+    while (phase.n < sample) {
+        if (phase_advance(ch, &phase))
+            return -1;
+    }
+
+    if (!ch->tic_answered || sample > ch->tic_latest)
+        ch->tic_latest = sample;
+    ch->tic_answered = 1;
+
+    fields16[4] = phase.epoch;
+    fields16[5] = (unsigned)phase.m;
+    fields16[6] = (unsigned)phase.j;
+    fields16[7] = (unsigned)phase.k_pilot;
+    fields16[8] = phase.fraction;
+    fields16[9] = (uint32_t)phase.carrier;
+    fields16[10] = (uint32_t)(phase.carrier >> 32);
+    fields16[11] = phase.code_rate;
+    fields16[12] = (uint32_t)phase.carrier_rate;
     return 1;
 }
 

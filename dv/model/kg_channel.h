@@ -26,9 +26,15 @@ extern "C" {
  *   - take a channel's records, and ask for its TIC latches, only once the
  *     hardware has written the matching record, because a late command can
  *     still undo what the model made after its epoch began.
- * The model keeps the last 16 epochs of each channel and 2^18 samples of
- * each sub-band for this. Loop modes other than open and bypass are not
- * modelled, because the loop engine has no fixed-point specification. */
+ * A command for an epoch the model has begun takes the channel back to that
+ * epoch's boundary, and it waits there for the outcome. The rerun makes
+ * again the records taken since, and each must come out as it was taken,
+ * or an error is counted: the hardware then reported an outcome that its
+ * own records already contradict (an applied STOP after a dump without
+ * FINAL, say). The model keeps the last 16 epochs of each channel and 2^18
+ * samples of each sub-band for this. The loop engine is modelled by
+ * kg_loop_model.c, which a test links when it runs tracking or Tong mode or
+ * programs the bandwidth table. */
 
 /* ==========================================================================
  * Constants
@@ -130,6 +136,11 @@ void kgm_band_sample(int band, unsigned long long index, int i, int q);
 void kgm_band_sample_blanked(int band, unsigned long long index, int i, int q,
                              int blanked);
 
+/* New timebase: every band's sample history is dropped, so that indexes can
+ * start again lower (after an ADC reset). Every channel must have been
+ * stopped first, as the hardware stops them all at a restart. */
+void kgm_chan_timebase(void);
+
 /* ==========================================================================
  * Records
  * ========================================================================== */
@@ -140,6 +151,19 @@ int kgm_record_pop(unsigned *words16);
 
 /* Oldest record of one channel. Returns 1 when one was written. */
 int kgm_chan_record_pop(int channel, unsigned *words16);
+
+/* Oldest dump or channel-stop record of one channel, passing over its
+ * status records. Returns 1 when one was written. `applied_tag` gets the
+ * tag of an APPLIED status still queued ahead of a dump, which the ring
+ * should have held first, or -1. Each such status is named once. */
+int kgm_chan_take_next(int channel, unsigned *words16, int *applied_tag);
+
+/* Status record of a command, by opcode, tag and epoch, from anywhere among
+ * the channel's records. Returns 1 when one was written. `ahead_kind` gets
+ * the kind of the first dump or channel-stop record still queued ahead of
+ * it (0 for none) and `ahead_epoch` its epoch. */
+int kgm_chan_take_status(int channel, int opcode, int tag, unsigned epoch,
+                         unsigned *words16, int *ahead_kind, unsigned *ahead_epoch);
 
 /* Double-precision prompt of the channel's last popped dump, from the
  * same samples and replica with cos and sin of the exact 32-bit carrier
@@ -166,6 +190,17 @@ void kgm_chan_stop(int channel, int reason, unsigned long long next_index);
  * the model has not yet reached the TIC sample of the channel. Bits
  * [23:16] (TIC number) are left zero for the caller to fill. */
 int kgm_chan_tic(int channel, unsigned long long tic_count, unsigned *words16);
+
+/* Channel state for the time model at TIC count `tic_count`. fields16 gets
+ * the band [0], start sample [1..2] and flags [3] (bit 0 active, bit 1
+ * started) of the newest START in every case. Returns 0 when the channel never started or starts
+ * after the TIC sample; 1 with the state with which it correlates the TIC
+ * sample (epoch [4], period [5], chip [6], pilot secondary index [7],
+ * fraction [8], carrier phase [9..10], code rate [11], carrier rate [12]);
+ * 2 when it stopped at or before the TIC sample, with the stop reason [13]
+ * and the next uncorrelated sample [14..15]; and -1 when the model has not
+ * yet reached the TIC sample. */
+int kgm_chan_tic_state(int channel, unsigned long long tic_count, unsigned *fields16);
 
 /* ==========================================================================
  * Status

@@ -86,6 +86,8 @@ package kg_channel_dpi;
     input int              blanked
   );
 
+  import "DPI-C" function void kgm_chan_timebase();
+
   // ==========================================================================
   // Records
   // ==========================================================================
@@ -95,6 +97,22 @@ package kg_channel_dpi;
   import "DPI-C" function int kgm_chan_record_pop(
     input  int          channel,
     output int unsigned words16[KGC_RECORD_WORDS]
+  );
+
+  import "DPI-C" function int kgm_chan_take_next(
+    input  int          channel,
+    output int unsigned words16    [KGC_RECORD_WORDS],
+    output int          applied_tag
+  );
+
+  import "DPI-C" function int kgm_chan_take_status(
+    input  int          channel,
+    input  int          opcode,
+    input  int          tag,
+    input  int unsigned epoch,
+    output int unsigned words16     [KGC_RECORD_WORDS],
+    output int          ahead_kind,
+    output int unsigned ahead_epoch
   );
 
   import "DPI-C" function void kgm_chan_prompt_double(

@@ -3,6 +3,7 @@
  * ========================================================================== */
 
 #include "kg_model.h"
+#include "kg_notch_model.h"
 
 #include <math.h>
 #include <stdint.h>
@@ -233,6 +234,11 @@ int kgm_fe_errors(void)
  * Mitigation
  * ========================================================================== */
 
+/* The notch model (kg_notch_model.c) is linked only by the tests that enable
+ * notches. Without it samples pass the notch slots unchanged. */
+#pragma weak kgn_restart
+#pragma weak kgn_sample
+
 typedef struct {
     int blank_enable;
     int blank_threshold;
@@ -308,6 +314,8 @@ void kgm_mit_restart(void)
         mit_clear_window(state);
     }
     mit.errors = 0;
+    if (kgn_restart)
+        kgn_restart();
 }
 
 static int iabs(int value)
@@ -335,6 +343,8 @@ int kgm_mit_push(int band, unsigned long long index, short i, short q,
     int scale;
     int out_i;
     int out_q;
+    int notch_i;
+    int notch_q;
 
     if (!band_ok(band))
         return 0;
@@ -372,9 +382,15 @@ int kgm_mit_push(int band, unsigned long long index, short i, short q,
         state->hold = 0;
     }
 
+    /* Notches, when the notch model is linked */
+    notch_i = i;
+    notch_q = q;
+    if (kgn_sample)
+        kgn_sample(band, index, blank, &notch_i, &notch_q);
+
     /* Requantizer */
-    out_i = blank ? 0 : requantize(i, scale);
-    out_q = blank ? 0 : requantize(q, scale);
+    out_i = blank ? 0 : requantize(notch_i, scale);
+    out_q = blank ? 0 : requantize(notch_q, scale);
     *i4 = (signed char)out_i;
     *q4 = (signed char)out_q;
     *blanked = (signed char)blank;

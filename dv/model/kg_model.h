@@ -225,6 +225,10 @@ int kgm_sig_add_jammer(int path, int kind, double freq_hz, double amplitude,
                        int period_samples, int width_samples,
                        int offset_samples);
 
+/* Sweep of a CW or pulsed CW jammer: its frequency moves by rate_hz_s in
+ * each second from time 0. */
+void kgm_sig_jammer_sweep(int jammer, double rate_hz_s);
+
 /* Next ADC sample of both paths, as offset-binary codes. */
 void kgm_sig_next(unsigned char *code_i, unsigned char *code_q,
                   unsigned char *code_l5);

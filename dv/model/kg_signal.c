@@ -145,6 +145,7 @@ typedef struct {
     int    path;
     int    kind;
     double freq_hz;
+    double sweep_hz_s;
     double amplitude;
     double start_phase;
     long long period;
@@ -428,12 +429,22 @@ int kgm_sig_add_jammer(int path, int kind, double freq_hz, double amplitude,
     jam->path = path;
     jam->kind = kind;
     jam->freq_hz = freq_hz;
+    jam->sweep_hz_s = 0.0;
     jam->amplitude = amplitude;
     jam->start_phase = generator_uniform(&sig.gen);
     jam->period = period_samples;
     jam->width = width_samples;
     jam->offset = offset_samples;
     return sig.jammers++;
+}
+
+void kgm_sig_jammer_sweep(int jammer, double rate_hz_s)
+{
+    if (jammer < 0 || jammer >= sig.jammers) {
+        fprintf(stderr, "kg_signal: jammer %d out of range\n", jammer);
+        return;
+    }
+    sig.jam[jammer].sweep_hz_s = rate_hz_s;
 }
 
 /* ==========================================================================
@@ -640,7 +651,7 @@ void kgm_sig_next(unsigned char *code_i, unsigned char *code_q, unsigned char *c
                 im = jam->amplitude * noise_im;
             }
         } else if (pulse_on(jam, n)) {
-            const double cycles = jam->freq_hz * t + jam->start_phase;
+            const double cycles = (jam->freq_hz + 0.5 * jam->sweep_hz_s * t) * t + jam->start_phase;
             const double angle = TWO_PI * (cycles - floor(cycles));
 
             re = jam->amplitude * cos(angle);

@@ -4,6 +4,7 @@
 +incdir+dv/top
 dv/model/kg_model_dpi.sv
 dv/model/kg_channel_dpi.sv
+dv/model/kg_acq_dpi.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_axil_driver.sv
 dv/top/tb_axil_checker.sv

@@ -8,6 +8,7 @@ localparam logic [AXI_ADDR_W-1:0] CODE_STAGING_BASE = 40'h00_2000_0000;
 localparam int DRAIN_INTERVAL_CYCLES = 200;
 localparam int MONITOR_HISTORY = 1 << 20;
 localparam int MISMATCHES_SHOWN = 20;
+localparam int RING_BLOCK_SLOTS = 8;
 
 typedef logic [RECORD_WORDS-1:0][31:0] record_t;
 typedef logic [31:0] channel_words_t[CH_CONFIG_WORDS];
@@ -16,7 +17,6 @@ typedef struct {
   record_t words;
   real     prompt_i;
   real     prompt_q;
-  bit      order_reported;
 } model_record_t;
 
 typedef struct {
@@ -40,6 +40,8 @@ bit              model_only = 1'b0;
 bit              compare_model = 1'b1;
 
 bit              feed_running = 1'b0;
+// Acquisition tests also give every sub-band sample to the acquisition model.
+bit              acq_feed = 1'b0;
 longint unsigned feed_count = 0;
 longint unsigned feed_newest           [       BANDS];
 bit              feed_have             [       BANDS];
@@ -59,52 +61,103 @@ int unsigned     dumps_received        [NUM_CHANNELS];
 longint          last_dump_epoch       [NUM_CHANNELS];
 longint unsigned last_dump_sample      [NUM_CHANNELS];
 
+int              dump_ring_log2 = DUMP_RING_LOG2;
+bit              drain_paused = 1'b0;
+bit              dump_ring_watch = 1'b0;
+int unsigned     dump_ring_next_slot = 0;
 int unsigned     ring_read_pointer = 0;
 int unsigned     ring_peak_records = 0;
 int unsigned     records_compared = 0;
 int unsigned     record_mismatches = 0;
 int unsigned     pushes_accepted = 0;
 int unsigned     pushes_refused = 0;
+bit              ring_gaps_allowed = 1'b0;
+int unsigned     ring_gap_records = 0;
 
 // ============================================================================
 // Record fields
 // ============================================================================
 
+// Fields are read through the record layouts of the design package, whose
+// bit 0 is bit 0 of word 0.
+function automatic kg_pkg::ring_record_t as_record(input record_t r);
+  return kg_pkg::ring_record_t'(r);
+endfunction
+
 function automatic int record_kind(input record_t r);
-  return int'(r[0][3:0]);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return int'(rec.dump.header.kind);
 endfunction
 
 function automatic int record_channel(input record_t r);
-  return int'(r[0][12:6]);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return int'(rec.dump.header.channel);
 endfunction
 
+// Dump flags, status code or stop reason
 function automatic int record_code(input record_t r);
-  return int'(r[0][23:16]);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  case (record_kind(r))
+    KIND_DUMP:   return int'(rec.dump.flags);
+    KIND_STATUS: return int'(rec.command.status);
+    default:     return int'(rec.channel_stop.reason);
+  endcase
 endfunction
 
 function automatic int record_opcode(input record_t r);
-  return int'(r[0][27:24]);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return int'(rec.command.opcode);
 endfunction
 
 function automatic int record_tag(input record_t r);
-  return int'(r[1][7:0]);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return int'(rec.command.tag);
+endfunction
+
+// Epoch of a dump, the epoch a command names, or the epoch of a stop
+function automatic longint unsigned record_epoch(input record_t r);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  case (record_kind(r))
+    KIND_DUMP:   return longint'(rec.dump.epoch);
+    KIND_STATUS: return longint'(rec.command.epoch);
+    default:     return longint'(rec.channel_stop.epoch);
+  endcase
+endfunction
+
+function automatic kg_pkg::dump_flags_t dump_flags(input record_t r);
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return rec.dump.flags;
 endfunction
 
 function automatic longint unsigned dump_last_sample(input record_t r);
-  return {24'd0, r[3], r[2][31:24]};
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return longint'(rec.dump.last_sample);
 endfunction
 
 function automatic int unsigned dump_count(input record_t r);
-  return {8'd0, r[2][23:0]};
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return int'(rec.dump.sample_count);
 endfunction
 
 function automatic longint unsigned stop_next_sample(input record_t r);
-  return {r[4], r[3]};
+  kg_pkg::ring_record_t rec = as_record(r);
+
+  return rec.channel_stop.next_sample;
 endfunction
 
 function automatic real tap_power(input record_t r, input int tap);
-  real i = real'($signed(r[4+2*tap]));
-  real q = real'($signed(r[5+2*tap]));
+  kg_pkg::ring_record_t rec = as_record(r);
+  real i = real'($signed(rec.dump.sums[tap][0]));
+  real q = real'($signed(rec.dump.sums[tap][1]));
 
   return i * i + q * q;
 endfunction
@@ -122,11 +175,14 @@ function automatic string record_text(input record_t r);
   ))
     KIND_DUMP:
     return $sformatf(
-        "dump of epoch %0d (flags 0x%02h, %0d samples to %0d)", r[1], code, count, last
+        "dump of epoch %0d (flags 0x%02h, %0d samples to %0d)", record_epoch(r), code, count, last
     );
     KIND_STATUS:
-    return $sformatf("status %0d of opcode %0d tag %0d epoch %0d", code, opcode, tag, r[2]);
-    KIND_STOP: return $sformatf("stop reason %0d epoch %0d next sample %0d", code, r[2], next);
+    return $sformatf(
+        "status %0d of opcode %0d tag %0d epoch %0d", code, opcode, tag, record_epoch(r)
+    );
+    KIND_STOP:
+    return $sformatf("stop reason %0d epoch %0d next sample %0d", code, record_epoch(r), next);
     default: return $sformatf("record of kind %0d", record_kind(r));
   endcase
 endfunction
@@ -154,6 +210,7 @@ function automatic void feed_sample(input longint unsigned count);
       kgm_fe_output(band, index, value_i, value_q);
       void'(kgm_mit_push(band, index, value_i, value_q, out_i, out_q, blanked));
       kgm_band_sample_blanked(band, index, out_i, out_q, blanked);
+      if (acq_feed) kgm_acq_band_sample(band, index, out_i, out_q);
       feed_newest[band] = index;
       feed_have[band]   = 1'b1;
     end
@@ -167,7 +224,34 @@ always @(posedge core_clk) begin
       feed_count++;
     end
   end
+  if (core_rst_n && dump_ring_watch && m_axi_awvalid && m_axi_awready &&
+      m_axi_awid == AXI_ID_W'(RING_DUMP)) begin
+    watch_dump_ring_write();
+  end
 end
+
+// Dump-ring writes go to one slot after another and never to the slot
+// before the read pointer. The block sees firmware's read pointer later
+// than the testbench, so the check is on the safe side.
+function automatic void watch_dump_ring_write();
+  int unsigned slots = (1 << dump_ring_log2) / RECORD_BYTES;
+  longint unsigned offset = longint'(m_axi_awaddr) - longint'(DUMP_RING_BASE);
+  int unsigned slot = int'(offset / RECORD_BYTES);
+
+  if (m_axi_awaddr < DUMP_RING_BASE || offset >= (longint'(1) << dump_ring_log2) ||
+      offset % RECORD_BYTES != 0) begin
+    fail($sformatf("dump-ring write to 0x%010h, outside the ring", m_axi_awaddr));
+  end else if (slot != dump_ring_next_slot) begin
+    fail($sformatf("dump-ring write to slot %0d, slot %0d was next", slot, dump_ring_next_slot));
+  end else if ((slot + 1) % slots == ring_read_pointer / RECORD_BYTES) begin
+    fail($sformatf(
+         "dump-ring write to slot %0d with the read pointer at slot %0d, so the ring was full",
+         slot,
+         ring_read_pointer / RECORD_BYTES
+         ));
+  end
+  dump_ring_next_slot = (slot + 1) % slots;
+endfunction
 
 // Synthesis time of a receiver count
 function automatic longint unsigned synthesis_time(input longint unsigned count);
@@ -182,9 +266,10 @@ task automatic fw_ring_setup();
   u_axil.write(ring_reg(RING_DUMP, RING_CTRL), 32'h0);
   u_axil.write(ring_reg(RING_DUMP, RING_BASE_LO), DUMP_RING_BASE[31:0]);
   u_axil.write(ring_reg(RING_DUMP, RING_BASE_HI), {24'd0, DUMP_RING_BASE[39:32]});
-  u_axil.write(ring_reg(RING_DUMP, RING_SIZE), 32'(DUMP_RING_LOG2));
+  u_axil.write(ring_reg(RING_DUMP, RING_SIZE), 32'(dump_ring_log2));
   u_axil.read_expect(ring_reg(RING_DUMP, RING_WRITE), 32'h0);
   ring_read_pointer = 0;
+  dump_ring_next_slot = 0;
   u_axil.write(ring_reg(RING_DUMP, RING_READ), 32'h0);
   u_axil.write(ring_reg(RING_DUMP, RING_CTRL), 32'h1);
 endtask
@@ -232,33 +317,67 @@ task automatic fw_configure(input int channel, input channel_words_t words);
   end
 endtask
 
-// Timebase and model start
-task automatic channel_open_timebase();
+// Opens the timebase and reads its restart count. After an ADC reset the
+// timebase opens again by itself, so ENABLE is left as it is.
+task automatic fw_open_timebase(output longint unsigned c0, input bit set_enable = 1'b1);
   logic [31:0] data;
   logic [31:0] count_low;
   logic [31:0] count_high;
 
   u_axil.write(REG_INT_STATUS, 32'hFFFF_FFFF);
-  u_axil.write(REG_SAMPLE_CTRL, 32'h1);
+  if (set_enable) u_axil.write(REG_SAMPLE_CTRL, 32'h1);
   u_axil.poll(REG_SAMPLE_STATUS, 32'h1, 32'h1, 200, data);
   u_axil.read(REG_RESTART_COUNT_LO, count_low);
   u_axil.read(REG_RESTART_COUNT_HI, count_high);
-  timebase_count = {count_high, count_low};
-  if (timebase_count > u_monitor.count || u_monitor.count - timebase_count > 4096) begin
-    fail($sformatf("restart count %0d against ADC count %0d", timebase_count, u_monitor.count));
+  c0 = {count_high, count_low};
+  if (c0 > u_monitor.count || u_monitor.count - c0 > 4096) begin
+    fail($sformatf("restart count %0d against ADC count %0d", c0, u_monitor.count));
   end
+endtask
 
-  kgm_fe_restart(timebase_count, sample_settings.nco[0], sample_settings.nco[1],
-                 sample_settings.nco[2]);
+// Feeds the models from the restart count on
+task automatic feed_from(input longint unsigned c0);
+  kgm_fe_restart(c0, sample_settings.nco[0], sample_settings.nco[1], sample_settings.nco[2]);
   kgm_mit_restart();
   for (int band = 0; band < BANDS; band++) feed_have[band] = 1'b0;
-  feed_count   = timebase_count;
+  feed_count   = c0;
   feed_running = 1'b1;
 
   // Count C is sampled one edge after the driver made synthesis sample T - 1.
   @(negedge adc_clk);
   sig_offset = longint'(kgm_sig_time()) - 1 - longint'(u_monitor.count);
-  $display("tb_top: timebase open at restart count %0d", timebase_count);
+  $display("tb_top: timebase open at restart count %0d", c0);
+endtask
+
+// Timebase and model start
+task automatic channel_open_timebase();
+  fw_open_timebase(timebase_count);
+  feed_from(timebase_count);
+endtask
+
+// Restart of the timebase by ENABLE while channels run. Every channel stops
+// with TIMEBASE, and the model takes the new timebase once it has every
+// stop. The feed runs on past the clear, so the model holds every sample
+// that reached the rings.
+task automatic channel_restart_timebase(input int active[$], output bit ok);
+  ok = 1'b1;
+  u_axil.write(REG_SAMPLE_CTRL, 32'h0);
+  wait_core(200);
+  feed_running = 1'b0;
+  fw_open_timebase(timebase_count);
+  foreach (active[k]) begin
+    bit stopped;
+
+    wait_stop(active[k], 40000, stopped);
+    if (!stopped) ok = 1'b0;
+    else if (stop_reason[active[k]] != STOP_TIMEBASE) begin
+      fail($sformatf("channel %0d: stop reason %0d at a restart", active[k],
+                     stop_reason[active[k]]));
+    end
+  end
+  wait_core(2 * DRAIN_INTERVAL_CYCLES);
+  kgm_chan_timebase();
+  feed_from(timebase_count);
 endtask
 
 task automatic channel_test_start();
@@ -280,11 +399,31 @@ task automatic channel_test_start();
   kgm_chan_reset();
   kgm_chan_channels(NUM_CHANNELS);
   fw_ring_setup();
+  dump_ring_watch = 1'b1;
   channel_open_timebase();
   fork
     drain_dump_ring();
   join_none
 endtask
+
+// After a core reset every channel is gone without records, so the
+// scoreboard and the channel model start again.
+function automatic void scoreboard_reset();
+  for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    hw_pending[channel].delete();
+    model_buffer[channel].delete();
+    received[channel].delete();
+    matched_dumps[channel].delete();
+    status_of[channel].delete();
+    stop_reason[channel] = 0;
+    dumps_received[channel] = 0;
+    last_dump_epoch[channel] = -1;
+    hold_matching[channel] = 1'b0;
+  end
+  plans.delete();
+  kgm_chan_reset();
+  kgm_chan_channels(NUM_CHANNELS);
+endfunction
 
 // Start sample on a lane, blocks ahead
 function automatic longint unsigned future_start(input int band, input int blocks, input int lane);
@@ -451,7 +590,6 @@ function automatic bit pull_model(input int channel);
   foreach (words[w]) entry.words[w] = words[w];
   entry.prompt_i = 0.0;
   entry.prompt_q = 0.0;
-  entry.order_reported = 1'b0;
   if (record_kind(entry.words) == KIND_DUMP)
     kgm_chan_prompt_double(channel, entry.prompt_i, entry.prompt_q);
   model_buffer[channel].push_back(entry);
@@ -461,34 +599,6 @@ endfunction
 function automatic bit is_applied_status(input record_t r);
   return record_kind(r) == KIND_STATUS && record_code(r) == STATUS_APPLIED &&
       record_opcode(r) != OPCODE_START;
-endfunction
-
-function automatic int find_status(input int channel, input record_t r);
-  for (int k = 0; k < model_buffer[channel].size(); k++) begin
-    record_t m = model_buffer[channel][k].words;
-
-    if (record_kind(
-            m
-        ) == KIND_STATUS && record_opcode(
-            m
-        ) == record_opcode(
-            r
-        ) && record_tag(
-            m
-        ) == record_tag(
-            r
-        ) && m[2] == r[2]) begin
-      return k;
-    end
-  end
-  return -1;
-endfunction
-
-function automatic int find_processing(input int channel);
-  for (int k = 0; k < model_buffer[channel].size(); k++) begin
-    if (record_kind(model_buffer[channel][k].words) != KIND_STATUS) return k;
-  end
-  return -1;
 endfunction
 
 function automatic void compare_record(input int channel, input record_t hw, input record_t want);
@@ -504,51 +614,95 @@ function automatic void compare_record(input int channel, input record_t hw, inp
 endfunction
 
 // Matches the channel's records in ring order. Dumps and stop records
-// follow the model's order exactly. A status record is found among the
+// follow the model's order exactly. A status record is taken from among the
 // model's records, because only APPLIED statuses have a stated place: after
 // the dump before the epoch they name and before the dump of that epoch.
 function automatic void match_channel(input int channel);
-  while (hw_pending[channel].size() != 0) begin
+  while (hw_pending[channel].size() != 0 && !hold_matching[channel]) begin
     record_t hw = hw_pending[channel][0];
-    int index;
+    string text = record_text(hw);
+    int unsigned words[KGC_RECORD_WORDS];
+    model_record_t entry;
 
     if (record_kind(hw) == KIND_STATUS) begin
-      index = find_status(channel, hw);
-      while (index < 0 && pull_model(channel)) index = find_status(channel, hw);
-      if (index < 0) return;
-      if (record_code(hw) == STATUS_STOPPED) begin
-        int tag = record_tag(hw);
+      int ahead_kind;
+      int unsigned ahead_epoch;
 
-        for (int k = 0; k < index; k++) begin
-          if (record_kind(model_buffer[channel][k].words) == KIND_STOP) begin
-            fail($sformatf(
-                 "channel %0d: STOPPED status of tag %0d came before the stop record", channel, tag
-                 ));
-          end
-        end
+      if (kgm_chan_take_status(
+              channel, record_opcode(hw), record_tag(hw), 32'(record_epoch(hw)), words, ahead_kind, ahead_epoch
+          ) == 0)
+        return;
+      if (record_code(hw) == STATUS_STOPPED && ahead_kind == KIND_STOP) begin
+        fail($sformatf("channel %0d: %s came before the stop record", channel, text));
+      end
+      if (is_applied_status(hw) && ahead_kind == KIND_DUMP) begin
+        fail($sformatf(
+             "channel %0d: %s came before the dump of epoch %0d", channel, text, ahead_epoch));
       end
     end else begin
-      index = find_processing(channel);
-      while (index < 0 && pull_model(channel)) index = find_processing(channel);
-      if (index < 0) return;
-      for (int k = 0; k < index; k++) begin
-        model_record_t early = model_buffer[channel][k];
-        string text = record_text(hw);
-        int tag = record_tag(early.words);
+      int applied_tag;
 
-        if (is_applied_status(early.words) && !early.order_reported) begin
-          model_buffer[channel][k].order_reported = 1'b1;
+      if (kgm_chan_take_next(channel, words, applied_tag) == 0) return;
+      if (applied_tag >= 0) begin
+        fail($sformatf(
+             "channel %0d: %s came before the APPLIED status of tag %0d", channel, text, applied_tag
+             ));
+      end
+
+      // Dumps the model made that the ring lacks: before a stop they are
+      // lost, and while ring_gaps_allowed is set they are taken as
+      // discarded by a ring error.
+      foreach (words[w]) entry.words[w] = words[w];
+      while (record_kind(entry.words) == KIND_DUMP && (record_kind(hw) == KIND_STOP ||
+             (ring_gaps_allowed && record_kind(hw) == KIND_DUMP &&
+              record_epoch(entry.words) < record_epoch(hw)))) begin
+        if (ring_gaps_allowed) begin
+          ring_gap_records++;
+        end else begin
+          records_compared++;
+          record_mismatches++;
           fail($sformatf(
-               "channel %0d: %s came before the APPLIED status of tag %0d", channel, text, tag));
+               "channel %0d: model %s is missing from the ring before %s",
+               channel,
+               record_text(
+                   entry.words
+               ),
+               text
+               ));
         end
+        if (kgm_chan_take_next(channel, words, applied_tag) == 0) return;
+        foreach (words[w]) entry.words[w] = words[w];
       end
     end
 
-    compare_record(channel, hw, model_buffer[channel][index].words);
-    if (record_kind(hw) == KIND_DUMP)
-      matched_dumps[channel].push_back(model_buffer[channel][index]);
-    model_buffer[channel].delete(index);
+    foreach (words[w]) entry.words[w] = words[w];
+    compare_record(channel, hw, entry.words);
+    if (record_kind(hw) == KIND_DUMP) begin
+      kgm_chan_prompt_double(channel, entry.prompt_i, entry.prompt_q);
+      matched_dumps[channel].push_back(entry);
+    end
     void'(hw_pending[channel].pop_front());
+  end
+endfunction
+
+// An overrun needs the slot of the channel's next block, or of the block it
+// was reading, to have been written again. The samples fed by the time the
+// record is read can only be ahead of the ring at the overrun, so block k
+// can have been overwritten only once block k + 8 was fed.
+function automatic void check_overrun_loss(input int channel, input record_t stop);
+  longint unsigned fed = feed_newest[plans[channel].band];
+  longint unsigned next = stop_next_sample(stop);
+
+  if (next == 0) return;
+  if (longint'((next - 1) / BLOCK_SAMPLES) > longint'(fed / BLOCK_SAMPLES) - RING_BLOCK_SLOTS) begin
+    fail($sformatf(
+         "channel %0d: %s, while sample %0d was the newest fed, so no block it reads was lost",
+         channel,
+         record_text(
+             stop
+         ),
+         fed
+         ));
   end
 endfunction
 
@@ -583,31 +737,39 @@ function automatic void route_record(input record_t r);
   case (kind)
     KIND_DUMP: begin
       dumps_received[channel]++;
-      last_dump_epoch[channel]  = longint'(r[1]);
+      last_dump_epoch[channel]  = longint'(record_epoch(r));
       last_dump_sample[channel] = dump_last_sample(r);
     end
     KIND_STATUS: status_of[channel][record_tag(r)] = record_code(r);
-    default: stop_reason[channel] = record_code(r);
+    default: begin
+      stop_reason[channel] = record_code(r);
+      if (!model_only && record_code(r) == STOP_OVERRUN && plans.exists(channel)) begin
+        check_overrun_loss(channel, r);
+      end
+    end
   endcase
   if (!model_only && compare_model) hw_pending[channel].push_back(r);
 endfunction
 
 task automatic read_ring_record(input int unsigned offset, output record_t r);
-  for (int beat = 0; beat < RECORD_BYTES / AXI_BEAT_BYTES; beat++) begin
-    logic [AXI_DATA_W-1:0] data = u_memory.peek(DUMP_RING_BASE + AXI_ADDR_W'(offset + 16 * beat));
+  kg_pkg::ring_record_t rec;
 
-    for (int w = 0; w < 4; w++) r[4*beat+w] = data[32*w+:32];
+  for (int beat = 0; beat < RECORD_BYTES / AXI_BEAT_BYTES; beat++) begin
+    rec.bits[AXI_DATA_W*beat+:AXI_DATA_W] =
+        u_memory.peek(DUMP_RING_BASE + AXI_ADDR_W'(offset + AXI_BEAT_BYTES * beat));
   end
+  r = record_t'(rec);
 endtask
 
 // Ring service
 task automatic drain_dump_ring();
-  int unsigned size = 1 << DUMP_RING_LOG2;
+  int unsigned size;
   logic [31:0] write_pointer;
   record_t r;
 
   forever begin
     wait_core(DRAIN_INTERVAL_CYCLES);
+    size = 1 << dump_ring_log2;
     if (model_only) begin
       foreach (plans[channel]) begin
         while (!hold_matching[channel] && pull_model(
@@ -623,6 +785,7 @@ task automatic drain_dump_ring();
       continue;
     end
 
+    if (drain_paused) continue;
     u_axil.read(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
     if (write_pointer >= size || write_pointer % RECORD_BYTES != 0) begin
       fail($sformatf("dump ring write pointer 0x%08h", write_pointer));
@@ -835,13 +998,14 @@ function automatic void check_dump_sequence(input int channel, input bit stopped
     record_t r = received[channel][k];
 
     if (record_kind(r) != KIND_DUMP) continue;
-    if (longint'(r[1]) != expected_epoch) begin
+    if (longint'(record_epoch(r)) != expected_epoch) begin
       fail($sformatf(
-           "channel %0d: dump of epoch %0d where %0d was due", channel, r[1], expected_epoch));
+           "channel %0d: dump of epoch %0d where %0d was due", channel, record_epoch(r),
+           expected_epoch));
     end
-    expected_epoch = longint'(r[1]) + 1;
-    if (r[0][16+FLAG_FIRST] != (dumps == 0)) begin
-      fail($sformatf("channel %0d: FIRST flag %0b on dump %0d", channel, r[0][16+FLAG_FIRST], dumps
+    expected_epoch = longint'(record_epoch(r)) + 1;
+    if (dump_flags(r).first != (dumps == 0)) begin
+      fail($sformatf("channel %0d: FIRST flag %0b on dump %0d", channel, dump_flags(r).first, dumps
            ));
     end
     total += dump_count(r);
@@ -853,9 +1017,11 @@ function automatic void check_dump_sequence(input int channel, input bit stopped
 
     if (record_kind(r) != KIND_DUMP) continue;
     count++;
-    if (r[0][16+FLAG_FINAL] != (stopped && stop_reason[channel] == STOP_COMMAND && count == dumps)) begin
+    if (dump_flags(r).final_dump != (stopped && stop_reason[channel] == STOP_COMMAND &&
+                                      count == dumps)) begin
       fail($sformatf(
-           "channel %0d: FINAL flag %0b on dump of epoch %0d", channel, r[0][16+FLAG_FINAL], r[1]));
+           "channel %0d: FINAL flag %0b on dump of epoch %0d", channel, dump_flags(r).final_dump,
+           record_epoch(r)));
     end
   end
   if (dumps != 0 && total != last + 1 - plans[channel].start) begin
@@ -875,7 +1041,7 @@ function automatic record_t dump_of(input int channel, input longint unsigned ep
   for (int k = 0; k < received[channel].size(); k++) begin
     if (record_kind(
             received[channel][k]
-        ) == KIND_DUMP && received[channel][k][1] == epoch[31:0]) begin
+        ) == KIND_DUMP && record_epoch(received[channel][k]) == longint'(epoch[31:0])) begin
       return received[channel][k];
     end
   end

@@ -8,6 +8,7 @@ module tb_top;
   import tb_top_pkg::*;
   import kg_model_dpi::*;
   import kg_channel_dpi::*;
+  import kg_acq_dpi::*;
 
   parameter int NUM_CHANNELS = 128;
   parameter int NUM_ENGINES = 2;
@@ -442,6 +443,34 @@ module tb_top;
   `include "top_channel_prompt_accuracy.svh"
   `include "top_occupancy.svh"
   `include "top_overrun.svh"
+  `include "top_channel_g1_min_epoch.svh"
+  `include "top_channel_block_end.svh"
+  `include "top_channel_window_start.svh"
+  `include "top_acq_firmware.svh"
+  `include "top_acq_search.svh"
+  `include "top_acq_snapshot.svh"
+  `include "top_acq_throughput.svh"
+  `include "top_acq_errors.svh"
+  `include "top_acq_resets.svh"
+  `include "top_acq_handover.svh"
+  `include "top_acq_occupancy.svh"
+  `include "top_ring_error.svh"
+  `include "top_ring_full.svh"
+  `include "top_queue_full.svh"
+  `include "top_resets_channels.svh"
+  `include "top_loop_common.svh"
+  `include "top_time_common.svh"
+  `include "top_time_tic_common.svh"
+  `include "top_time_tic_start_stop.svh"
+  `include "top_time_tic_periodic.svh"
+  `include "top_time_tic_mid_block.svh"
+  `include "top_time_event.svh"
+  `include "top_time_pps.svh"
+  `include "top_time_resets.svh"
+  `include "top_notch_common.svh"
+  `include "top_notch_cw.svh"
+  `include "top_notch_pair.svh"
+  `include "top_notch_pulsed.svh"
 
   function automatic int unsigned total_errors();
     return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
@@ -470,7 +499,37 @@ module tb_top;
       "top_channel_prompt_accuracy": test_channel_prompt_accuracy();
       "top_occupancy": test_occupancy(OCCUPANCY_ADC_SAMPLES);
       "top_overrun": test_overrun();
-      default: $fatal(1, "tb_top: no test named %s", test_name);
+      "top_channel_g1_min_epoch": test_channel_g1_min_epoch();
+      "top_channel_block_end": test_channel_block_end();
+      "top_channel_window_start": test_channel_window_start();
+      "top_acq_search_l1": test_acq_search_l1();
+      "top_acq_search_g1": test_acq_search_g1();
+      "top_acq_raw_capture": test_acq_raw_capture();
+      "top_acq_throughput": test_acq_throughput();
+      "top_acq_errors": test_acq_errors();
+      "top_acq_resets": test_acq_resets();
+      "top_acq_handover": test_acq_handover();
+      "top_acq_occupancy": test_acq_occupancy();
+      "top_ring_error": test_ring_error();
+      "top_ring_full": test_ring_full();
+      "top_queue_full": test_queue_full();
+      "top_resets_channels": test_resets_channels();
+      "top_time_tic_common": test_time_tic_common();
+      "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
+      "top_time_tic_stop_pending": test_time_tic_start_stop(1'b1);
+      "top_time_tic_periodic": test_time_tic_periodic();
+      "top_time_tic_mid_block": test_time_tic_mid_block();
+      "top_time_event": test_time_event();
+      "top_time_pps": test_time_pps();
+      "top_time_resets": test_time_resets();
+      "top_notch_cw": test_notch_cw();
+      "top_notch_sweep": test_notch_sweep();
+      "top_notch_pair": test_notch_pair();
+      "top_notch_pulsed": test_notch_pulsed();
+      default: begin
+        if (!is_loop_test(test_name)) $fatal(1, "tb_top: no test named %s", test_name);
+        run_loop_test(test_name);
+      end
     endcase
 
     $display("tb_top: memory served %0d read and %0d write bursts, %0d error responses",

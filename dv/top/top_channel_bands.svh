@@ -92,7 +92,7 @@ function automatic real prompt_margin_db(input int channel);
     record_t r = received[channel][k];
     real ratio;
 
-    if (record_kind(r) != KIND_DUMP || r[0][16+FLAG_FIRST] || r[0][16+FLAG_FINAL]) continue;
+    if (record_kind(r) != KIND_DUMP || dump_flags(r).first || dump_flags(r).final_dump) continue;
     ratio = 10.0 * $log10((tap_power(r, 2) + 1.0) / (tap_power(r, 0) + 1.0));
     if (ratio < margin) margin = ratio;
   end

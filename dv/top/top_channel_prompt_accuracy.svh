@@ -80,19 +80,19 @@ task automatic test_channel_prompt_accuracy();
 
     for (int d = 0; d < matched_dumps[channel].size(); d++) begin
       model_record_t entry = matched_dumps[channel][d];
-      record_t r = dump_of(channel, entry.words[1]);
+      record_t r = dump_of(channel, record_epoch(entry.words));
       real hardware;
       real reference;
       real difference;
 
-      if (record_kind(r) != KIND_DUMP || r[0][16+FLAG_FIRST]) continue;
+      if (record_kind(r) != KIND_DUMP || dump_flags(r).first) continue;
       hardware  = $sqrt(tap_power(r, 2));
       reference = $sqrt(entry.prompt_i * entry.prompt_i + entry.prompt_q * entry.prompt_q);
       if (hardware <= 0.0 || reference <= 0.0) begin
         fail($sformatf(
              "channel %0d epoch %0d: prompt magnitude %.1f, double %.1f",
              channel,
-             r[1],
+             record_epoch(r),
              hardware,
              reference
              ));

@@ -78,7 +78,8 @@ task automatic test_channel_queue_retire();
   foreach (channel_list[k]) begin
     wait_status(k, 1, 20000, status, ok);
     if (!ok) return;
-    wait_dumps(k, 2, band_cycles(2, 4 * epoch_samples(512, rate)), ok);
+    // The start lies three blocks ahead and the first epoch can be lengthened
+    wait_dumps(k, 2, band_cycles(2, 3 * BLOCK_SAMPLES + 4 * epoch_samples(512, rate)), ok);
     if (!ok) return;
   end
   foreach (channel_list[k]) begin
@@ -114,7 +115,7 @@ task automatic test_channel_queue_retire();
     fw_push_okay(k, OPCODE_CARRIER_RATE, 8'd8, 3, {32'd0, $urandom});
   end
   foreach (channel_list[k]) begin
-    wait_status(k, 8, band_cycles(2, 5 * epoch_samples(512, rate)), status, ok);
+    wait_status(k, 8, band_cycles(2, 3 * BLOCK_SAMPLES + 5 * epoch_samples(512, rate)), status, ok);
     if (!ok) return;
     if (status != STATUS_APPLIED)
       fail($sformatf("channel %0d: command after the restart: status %0d", k, status));

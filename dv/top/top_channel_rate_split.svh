@@ -150,21 +150,21 @@ task automatic test_channel_rate_split();
            next_boundary[k] - 1
            ));
     end
-    if (previous_dump[0][16+FLAG_RATE] || !named[0][16+FLAG_RATE]) begin
+    if (dump_flags(previous_dump).rate || !dump_flags(named).rate) begin
       fail($sformatf(
            "channel %0d: RATE flags %0b and %0b on the epochs before and at %0d",
            k,
-           previous_dump[0][16+FLAG_RATE],
-           named[0][16+FLAG_RATE],
+           dump_flags(previous_dump).rate,
+           dump_flags(named).rate,
            target[k]
            ));
     end
     for (int later = 1; later <= 3; later++) begin
       record_t r = dump_of(k, target[k] + later);
 
-      if (record_kind(r) == KIND_DUMP && r[0][16+FLAG_RATE] != (later != 1)) begin
+      if (record_kind(r) == KIND_DUMP && dump_flags(r).rate != (later != 1)) begin
         fail($sformatf(
-             "channel %0d: RATE flag %0b on epoch %0d", k, r[0][16+FLAG_RATE], target[k] + later));
+             "channel %0d: RATE flag %0b on epoch %0d", k, dump_flags(r).rate, target[k] + later));
       end
     end
   end

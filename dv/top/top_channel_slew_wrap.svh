@@ -198,8 +198,8 @@ task automatic test_channel_slew_wrap();
              boundary[k][epoch] - 1
              ));
       end
-      if (r[0][16+FLAG_SLEW] != slewed) begin
-        fail($sformatf("channel %0d: SLEW flag %0b on epoch %0d", k, r[0][16+FLAG_SLEW], epoch));
+      if (dump_flags(r).slew != slewed) begin
+        fail($sformatf("channel %0d: SLEW flag %0b on epoch %0d", k, dump_flags(r).slew, epoch));
       end
     end
   end

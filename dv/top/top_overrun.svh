@@ -32,10 +32,6 @@ task automatic test_overrun();
 
   build_sky();
   choose_sample_settings();
-  // The channel model stays idle here. Its stop rolls back to a checkpoint
-  // before dumps that the scoreboard has already taken, and then reports
-  // them twice, so the checks below work from the ring alone.
-  compare_model = 1'b0;
   channel_test_start();
   fw_load_random_code(CODE_WORDS_RANDOM);
 
@@ -118,8 +114,8 @@ task automatic test_overrun();
       continue;
     end
     stop_records++;
-    if (stop[2] != 32'(last_dump_epoch[channel] + 1) && !(dumps_received[channel] == 0 &&
-                                                          stop[2] == plans[channel].first_epoch)) begin
+    if (record_epoch(stop) != longint'(last_dump_epoch[channel] + 1) && !(dumps_received[channel] == 0 &&
+        record_epoch(stop) == longint'(plans[channel].first_epoch))) begin
       fail($sformatf(
            "channel %0d: %s after %0d dumps, the newest of epoch %0d",
            channel,

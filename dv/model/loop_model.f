@@ -1,0 +1,2 @@
++incdir+dv/top
+dv/model/tb_loop_model.sv
