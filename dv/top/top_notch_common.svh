@@ -132,6 +132,8 @@ task automatic notch_channels(output int channels[$], output bit ok);
     set_lfsr_words(notch_sats[band], KGM_COMP_DATA, CH_DATA_LFSR1, words);
     follow_satellite(notch_sats[band], band, start, NOTCH_CODE_LENGTH[band], 1, 1, words);
     rate = words[CH_START_CODE_RATE];
+    $display("tb_top: channel %0d starts at sample %0d, CH_START_CHIP 0x%08h, fraction 0x%08h, code rate 0x%08h",
+             band, start, words[CH_START_CHIP], words[CH_START_FRACTION], rate);
     fw_configure(band, words);
     time_start(band, band, start, 0, 8'd1, NOTCH_CODE_LENGTH[band], rate + (rate >> 6));
     channels.push_back(band);

@@ -3,6 +3,7 @@
 // ============================================================================
 
 localparam int TIME_PPS_FAST_EDGES = 270;
+localparam int TIME_STOP_CORE_CYCLES = 2000;
 
 // Waits for the next edge of the schedule, produced or not, and returns
 // just after it
@@ -41,6 +42,8 @@ task automatic test_time_pps();
   int unsigned period = 900 + $urandom_range(300);
   int unsigned edges_before;
   longint unsigned start;
+  int outcome;
+  bit ok;
 
   build_sky();
   choose_sample_settings();
@@ -110,15 +113,21 @@ task automatic test_time_pps();
   if (kgt_pps_edges() != edges_before + 2) fail("PPS edges counted while ENABLE was clear");
 
   // ==========================================================================
-  // Clock stopped while the pulse is high: the ports hold
+  // Clock stopped while the pulse is high: the ports hold, and a pending
+  // TIC and an armed one wait for their counts
   // ==========================================================================
 
   time_pps_after_edge();
   wait_adc(20);
+  time_tic_now(outcome);
+  if (outcome != KGT_TIC_SET) fail("TIC_NOW before the clock stop refused");
+  time_tic_arm(latest_high() + 9000);
   time_adc_clock(1'b0);
   time_pps_check_hold("pulse high");
+  wait_core(TIME_STOP_CORE_CYCLES);
   time_adc_clock(1'b1);
   time_pps_wait_edges(2);
+  time_wait_done(2, 2 * TIME_DONE_CYCLES, ok);
 
   // ==========================================================================
   // A new arm replaces the schedule, and one in the past skips edges until
