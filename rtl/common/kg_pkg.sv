@@ -301,6 +301,7 @@ package kg_pkg;
   localparam int FLAG_RATE          = 2;   // epoch started with a rate change
   localparam int FLAG_PHASE_LOCK    = 5;   // loop phase lock
   localparam int FLAG_FINAL         = 6;   // last dump before a stop
+  localparam int FLAG_RING_OFF      = 7;   // DUMP_ENABLE clear, engine to scheduler only
 
   // ==========================================================================
   // Sample path configuration and status
@@ -468,6 +469,7 @@ package kg_pkg;
   localparam int ACQ_SHIFT_TRAIN    = 2;   // every scaling stage of a training frame
   localparam int ACQ_LEVEL_BITS     = 13;  // magnitude bits wanted after a shift
   localparam int ACQ_LEVEL_W        = 4;   // bit length of a peak, 0 to 15
+  localparam int ACQ_REPLICA_SCALE  = 12;  // build replica enters as value x 2^12
 
   typedef struct packed {
     logic signed [ACQ_DATA_W-1:0] q;

@@ -11,7 +11,7 @@ bind kg_corr kg_corr_checker #(
     .dispatch_valid   (dispatch.valid),
     .dispatch_ready   (dispatch.ready),
     .dispatch_channel (dispatch.channel),
-    .dispatch_start   (dispatch.start),
+    .dispatch_epoch   (dispatch.state.epoch),
     .writeback_valid  (writeback.valid),
     .writeback_ready  (writeback.ready),
     .writeback_channel(writeback.channel),

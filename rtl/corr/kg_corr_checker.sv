@@ -15,7 +15,7 @@ module kg_corr_checker
     input logic                 dispatch_valid,
     input logic                 dispatch_ready,
     input logic [CHANNEL_W-1:0] dispatch_channel,
-    input logic                 dispatch_start,
+    input logic [  EPOCH_W-1:0] dispatch_epoch,
 
     input logic                 writeback_valid,
     input logic                 writeback_ready,
@@ -162,11 +162,15 @@ module kg_corr_checker
                    count_known_q |-> (count == count_q));
 
   // ==========================================================================
-  // Dumps of a channel in epoch order
+  // Dumps of a job in epoch order
   // ==========================================================================
 
-  logic [CHANNELS_MAX-1:0][EPOCH_W-1:0] last_epoch_q;
-  logic [CHANNELS_MAX-1:0]              dumped_q;
+  // A channel has at most one job in the engines, and its dumps leave before
+  // its write-back. The dumps of a job therefore carry consecutive epochs from
+  // the epoch in progress in the context it was given. Order across jobs is
+  // checked per channel at the scheduler, which sees every engine and the
+  // channel-stop records that end a run.
+  logic [CHANNELS_MAX-1:0][EPOCH_W-1:0] next_epoch_q;
   logic [   CHANNEL_W-1:0]              record_channel;
   logic [     EPOCH_W-1:0]              record_epoch;
   logic                                 dump_taken;
@@ -176,23 +180,17 @@ module kg_corr_checker
   assign dump_taken     = dumps_valid && dumps_ready && (dumps_data[3:0] == REC_DUMP);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
-      dumped_q <= '0;
-    end else begin
-      if (accepted && dispatch_start) begin
-        dumped_q[dispatch_channel] <= 1'b0;
-      end
-      if (dump_taken) begin
-        dumped_q[record_channel]     <= 1'b1;
-        last_epoch_q[record_channel] <= record_epoch;
-      end
+    if (accepted) begin
+      next_epoch_q[dispatch_channel] <= dispatch_epoch;
+    end
+    if (dump_taken) begin
+      next_epoch_q[record_channel] <= record_epoch + 1'b1;
     end
   end
 
   a_dump_epoch_order :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-                   dump_taken && dumped_q[record_channel] |->
-                   (record_epoch - last_epoch_q[record_channel]) inside {[1 : 32'h7FFF_FFFF]});
+                   dump_taken |-> (record_epoch == next_epoch_q[record_channel]));
 
   // ==========================================================================
   // Ring requests in block order

@@ -211,7 +211,7 @@ module kg_corr_seq
   assign boundary_sample = {slot_block_q[run_slot_q], BLOCK_SHIFT'(job_boundary[run_slot_q])};
   assign boundary_lost = slot_bad[run_slot_q] && (job_boundary[run_slot_q] != '0) &&
       (slot_bad_word[run_slot_q] <= 7'((job_boundary[run_slot_q] - 1'b1) >> LANE_BITS));
-  assign dump_allowed = run_cfg.dump_enable && !boundary_lost;
+  assign dump_allowed = !boundary_lost;
 
   // After a failed slot check the job hands back the position after the last
   // epoch it finished, so that the stop record names the epoch in progress.
@@ -384,7 +384,9 @@ module kg_corr_seq
             dump_epoch_q[run_slot_q] <= epoch_q;
             dump_count_q[run_slot_q] <= count_q + SAMPLE_COUNT_W'(count_pending_q);
             dump_last_q[run_slot_q] <= last_sample;
-            dump_flags_q[run_slot_q]       <= flags_q | (stop_inside[run_slot_q] ? 8'(1 << FLAG_FINAL) : 8'd0);
+            dump_flags_q[run_slot_q] <= flags_q |
+                (stop_inside[run_slot_q] ? 8'(1 << FLAG_FINAL) : 8'd0) |
+                (run_cfg.dump_enable ? 8'd0 : 8'(1 << FLAG_RING_OFF));
             epoch_q <= epoch_q + 1'b1;
             count_q <= '0;
             if (mid_update_q[run_slot_q] && !stop_inside[run_slot_q]) begin

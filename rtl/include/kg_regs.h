@@ -355,6 +355,8 @@
 #define KG_CH_STATE_PHASE_LOCK_MASK     0x01000000u
 #define KG_CH_STATE_CN0_LOCK_SHIFT      25
 #define KG_CH_STATE_CN0_LOCK_MASK       0x02000000u
+#define KG_CH_STATE_BANDWIDTH_SHIFT     26
+#define KG_CH_STATE_BANDWIDTH_MASK      0x3C000000u
 
 /* ==========================================================================
  * Loop bandwidth table
@@ -369,6 +371,38 @@
 
 #define KG_BW_ENTRIES                   16u
 #define KG_BW_WORDS                     8u
+
+/* Word of an entry */
+#define KG_BWW_K1                       0u
+#define KG_BWW_K2                       1u
+#define KG_BWW_K3                       2u
+#define KG_BWW_F1                       3u
+#define KG_BWW_F2                       4u
+#define KG_BWW_D1                       5u
+#define KG_BWW_D2                       6u
+#define KG_BWW_THRESHOLDS               7u
+
+/* Coefficient words 0 to 6 */
+#define KG_BW_COEF_MANTISSA_SHIFT       0
+#define KG_BW_COEF_MANTISSA_MASK        0x0000FFFFu
+#define KG_BW_COEF_SHIFT_SHIFT          16
+#define KG_BW_COEF_SHIFT_MASK           0x001F0000u
+
+/* Word 0 also holds the phase-lock threshold, in 2^-10 cycle */
+#define KG_BW_K1_PHASE_LOCK_SHIFT       24
+#define KG_BW_K1_PHASE_LOCK_MASK        0xFF000000u
+
+/* Word 7: C/N0 band and lock threshold in dB-Hz, entries to switch to */
+#define KG_BW_CN0_LOW_SHIFT             0
+#define KG_BW_CN0_LOW_MASK              0x000000FFu
+#define KG_BW_CN0_HIGH_SHIFT            8
+#define KG_BW_CN0_HIGH_MASK             0x0000FF00u
+#define KG_BW_DOWN_SHIFT                16
+#define KG_BW_DOWN_MASK                 0x000F0000u
+#define KG_BW_UP_SHIFT                  20
+#define KG_BW_UP_MASK                   0x00F00000u
+#define KG_BW_CN0_LOCK_SHIFT            24
+#define KG_BW_CN0_LOCK_MASK             0xFF000000u
 
 /* ==========================================================================
  * Acquisition
@@ -400,6 +434,8 @@
 #define KG_ACQ_STATUS_BUSY_MASK         0x00000001u
 #define KG_ACQ_STATUS_JOB_SHIFT         8
 #define KG_ACQ_STATUS_JOB_MASK          0x0000FF00u
+#define KG_ACQ_STATUS_RESULT_SHIFT      16
+#define KG_ACQ_STATUS_RESULT_MASK       0x00FF0000u  /* status of the last finished job */
 
 #define KG_ACQ_SIZE                     0x0708u
 #define KG_ACQ_SIZE_LOG2_SHIFT          0
@@ -424,6 +460,9 @@
 #define KG_ACQ_ADDR_HI                  0x0724u
 #define KG_ADDR_HI_SHIFT                0
 #define KG_ADDR_HI_MASK                 0x000000FFu
+#define KG_ACQ_CYCLES                   0x072Cu  /* core cycles of the last finished job */
+#define KG_ACQ_FIRST_LO                 0x0730u  /* receiver count of the first snapshot sample */
+#define KG_ACQ_FIRST_HI                 0x0734u
 
 #define KG_DOPPLER_INDEX                0x0740u
 #define KG_DOPPLER_INDEX_ENTRY_SHIFT    0
@@ -588,6 +627,7 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 #define KG_REC_ACQ_BIN                  8u
 #define KG_REC_ACQ_SUMMARY              9u
 #define KG_REC_TIMEBASE                 11u
+#define KG_REC_ACQ_JOB                  12u
 
 /* Header, every 64-byte record */
 #define KG_REC_KIND_LSB                 0u
@@ -677,11 +717,15 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 #define KG_PPS_REC_QERR_LSB             96u
 #define KG_PPS_REC_QERR_WIDTH           32u
 
-/* Acquisition bin (kind 8) and summary (kind 9) */
+/* Acquisition bin (kind 8), summary (kind 9) and job (kind 12) */
 #define KG_ACQ_REC_STATUS_DONE          0u
 #define KG_ACQ_REC_STATUS_TIMEBASE      1u
 #define KG_ACQ_REC_STATUS_ABORTED       2u
 #define KG_ACQ_REC_STATUS_SATURATED     3u
+#define KG_ACQ_REC_STATUS_SLOT_REFUSED  4u
+#define KG_ACQ_REC_STATUS_OVERRUN       5u
+#define KG_ACQ_REC_STATUS_BAD_SETTING   6u
+#define KG_ACQ_REC_STATUS_LOAD_ERROR    7u
 #define KG_ACQ_REC_STATUS_LSB           16u
 #define KG_ACQ_REC_STATUS_WIDTH         8u
 #define KG_ACQ_REC_JOB_LSB              24u
@@ -700,5 +744,12 @@ static inline uint64_t kg_record_field(const uint32_t *record, unsigned lsb, uns
 #define KG_ACQ_REC_EXPONENT_WIDTH       8u
 #define KG_ACQ_REC_FIRST_COUNT_LSB      168u
 #define KG_ACQ_REC_FIRST_COUNT_WIDTH    64u
+
+/* Job record (kind 12): status, job number and first count as above, and
+ * the sub-band of a ring capture in the header's band field */
+#define KG_ACQ_JOB_REC_CODE_LSB         32u
+#define KG_ACQ_JOB_REC_CODE_WIDTH       3u
+#define KG_ACQ_JOB_REC_SAMPLES_LSB      64u
+#define KG_ACQ_JOB_REC_SAMPLES_WIDTH    17u
 
 #endif /* KG_REGS_H */

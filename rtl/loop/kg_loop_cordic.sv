@@ -34,6 +34,7 @@ module kg_loop_cordic
     logic signed [CORDIC_W-1:0] x;
     logic signed [CORDIC_W-1:0] y;
     logic signed [ANGLE_W-1:0]  z;
+    logic                       z_down;  // sign of the angle still to be added to z
     logic signed [SHIFT_W-1:0]  shift;
   } lane_t;
 
@@ -145,51 +146,47 @@ module kg_loop_cordic
 
   lane_t step_q[1:CORDIC_STEPS];
 
-  // Add or subtract in two halves, the upper one summed for both carries, so
-  // that the direction's fan-out and one 18-bit carry chain fit a cycle.
-  localparam int HALF_W = CORDIC_W / 2;
-
-  function automatic logic [CORDIC_W-1:0] add_or_subtract(
-      input logic [CORDIC_W-1:0] a, input logic [CORDIC_W-1:0] b, input logic subtract);
-    logic [CORDIC_W-1:0] operand;
-    logic [HALF_W:0] low;
-    logic [HALF_W-1:0] high_carry;
-    logic [HALF_W-1:0] high_plain;
-    operand    = subtract ? ~b : b;
-    low        = {1'b0, a[HALF_W-1:0]} + {1'b0, operand[HALF_W-1:0]} + (HALF_W + 1)'(subtract);
-    high_plain = a[CORDIC_W-1:HALF_W] + operand[CORDIC_W-1:HALF_W];
-    high_carry = a[CORDIC_W-1:HALF_W] + operand[CORDIC_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_carry : high_plain, low[HALF_W-1:0]};
+  // Angle of a step, in the units of the mode
+  function automatic logic [ANGLE_W-1:0] step_angle(input int step, input logic linear);
+    return linear ? ANGLE_W'(1) << (15 - step) : ATAN_TABLE[step];
   endfunction
 
-  for (genvar step = 0; step < CORDIC_STEPS; step++) begin : gen_step
-    localparam logic [ANGLE_W-1:0] UNIT = ANGLE_W'(1) << (15 - step);
+  // The angle of each step is added one stage later, from a copy of the
+  // step's direction. This takes the angle adders off the sign of y, whose
+  // fan-out to the x and y adders already fills most of the cycle.
 
+  for (genvar step = 0; step < CORDIC_STEPS; step++) begin : gen_step
     lane_t                      lane;
     logic signed [CORDIC_W-1:0] x_shifted;
     logic signed [CORDIC_W-1:0] y_shifted;
     logic                       rotate_down;
-    logic        [ ANGLE_W-1:0] angle;
+    logic        [ ANGLE_W-1:0] z_next;
 
     if (step == 0) begin : gen_first
-      assign lane = normal_q;
+      assign lane   = normal_q;
+      assign z_next = lane.z;
     end else begin : gen_next
       assign lane = step_q[step];
+      assign z_next = lane.z_down ? lane.z + step_angle(
+          step - 1, lane.linear
+      ) : lane.z - step_angle(
+          step - 1, lane.linear
+      );
     end
 
     assign x_shifted   = lane.x >>> step;
     assign y_shifted   = lane.y >>> step;
     assign rotate_down = !lane.y[CORDIC_W-1];
-    assign angle       = lane.linear ? UNIT : ATAN_TABLE[step];
 
     lane_t next;
 
     always_comb begin
-      next   = lane;
-      next.y = add_or_subtract(lane.y, x_shifted, rotate_down);
-      next.z = rotate_down ? lane.z + angle : lane.z - angle;
+      next        = lane;
+      next.y      = rotate_down ? lane.y - x_shifted : lane.y + x_shifted;
+      next.z      = z_next;
+      next.z_down = rotate_down;
       if (!lane.linear) begin
-        next.x = add_or_subtract(lane.x, y_shifted, !rotate_down);
+        next.x = rotate_down ? lane.x + y_shifted : lane.x - y_shifted;
       end
     end
 
@@ -212,8 +209,15 @@ module kg_loop_cordic
   lane_t                      last;
   logic        [ ANGLE_W-1:0] phase_sum;
 
-  assign last      = step_q[CORDIC_STEPS];
-  assign phase_sum = last.z + ANGLE_W'(128);
+  logic        [ ANGLE_W-1:0] angle_sum;
+
+  assign last = step_q[CORDIC_STEPS];
+  assign angle_sum = last.z_down ? last.z + step_angle(
+      CORDIC_STEPS - 1, last.linear
+  ) : last.z - step_angle(
+      CORDIC_STEPS - 1, last.linear
+  );
+  assign phase_sum = angle_sum + ANGLE_W'(128);
 
   always_ff @(posedge clk) begin
     round_zero_q <= last.zero;
@@ -221,12 +225,12 @@ module kg_loop_cordic
     round_shift_q <= last.shift;
     phase_round_q <= phase_sum[ANGLE_W-1-:PHASE_W];
     magnitude_round_q <= (last.shift > 0) ? last.x + (CORDIC_W'(1) << (last.shift - 1'b1)) : last.x;
-    if (last.z > QUOTIENT_MAX) begin
+    if ($signed(angle_sum) > QUOTIENT_MAX) begin
       quotient_q <= 16'(QUOTIENT_MAX);
-    end else if (last.z < -QUOTIENT_MAX) begin
+    end else if ($signed(angle_sum) < -QUOTIENT_MAX) begin
       quotient_q <= -16'(QUOTIENT_MAX);
     end else begin
-      quotient_q <= 16'(last.z);
+      quotient_q <= 16'(angle_sum);
     end
   end
 

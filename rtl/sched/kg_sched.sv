@@ -43,7 +43,6 @@ module kg_sched
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
-  localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int REQUEST_W = $bits(stage_request_e) + CHANNEL_W + EPOCH_W;
   localparam int SOURCES = NUM_ENGINES + 2;
   localparam int SOURCE_QUEUE = NUM_ENGINES;
@@ -62,26 +61,18 @@ module kg_sched
   // Port unpacking
   // ==========================================================================
 
-  logic                                         restart;
-  logic        [NUM_ENGINES-1:0]                dispatch_valid;
-  logic        [NUM_ENGINES-1:0]                dispatch_ready;
-  logic        [NUM_ENGINES-1:0]                writeback_valid;
-  logic        [NUM_ENGINES-1:0]                writeback_ready;
-  logic        [NUM_ENGINES-1:0][CHANNEL_W-1:0] writeback_channel;
-  chan_state_t [NUM_ENGINES-1:0]                writeback_state;
-  logic        [NUM_ENGINES-1:0]                writeback_boundary;
-  logic        [NUM_ENGINES-1:0]                writeback_update_used;
-  logic        [NUM_ENGINES-1:0]                writeback_stopped;
-  logic        [NUM_ENGINES-1:0]                writeback_overrun;
-  logic        [    SOURCES-1:0]                source_valid;
-  logic        [    SOURCES-1:0]                source_ready;
-  logic        [    SOURCES-1:0][ RECORD_W-1:0] source_data;
+  logic                                 restart;
+  logic [NUM_ENGINES-1:0]               writeback_valid;
+  logic [NUM_ENGINES-1:0]               writeback_ready;
+  logic [    SOURCES-1:0]               source_valid;
+  logic [    SOURCES-1:0]               source_ready;
+  logic [    SOURCES-1:0][RECORD_W-1:0] source_data;
 
   // TIC latches, split off the engine records
-  logic        [NUM_ENGINES-1:0]                writeback_latched;
-  logic        [NUM_ENGINES-1:0]                engine_latch;
-  logic        [NUM_ENGINES-1:0]                latch_ready;
-  logic        [NUM_ENGINES-1:0]                record_ready;
+  logic [NUM_ENGINES-1:0]               writeback_latched;
+  logic [NUM_ENGINES-1:0]               engine_latch;
+  logic [NUM_ENGINES-1:0]               latch_ready;
+  logic [NUM_ENGINES-1:0]               record_ready;
 
   assign restart = timebase.restart;
 
@@ -92,42 +83,14 @@ module kg_sched
     end
   end
 
-  // Dispatch payload, one set per engine
-  logic         [NUM_ENGINES-1:0][    CHANNEL_W-1:0] dispatch_channel;
-  logic         [NUM_ENGINES-1:0][BLOCK_INDEX_W-1:0] out_block;
-  logic         [NUM_ENGINES-1:0]                    out_start;
-  chan_cfg_t    [NUM_ENGINES-1:0]                    out_cfg;
-  chan_state_t  [NUM_ENGINES-1:0]                    out_state;
-  chan_update_t [NUM_ENGINES-1:0]                    out_update;
-  logic         [NUM_ENGINES-1:0][      INDEX_W-1:0] out_tic_sample;
-  logic         [NUM_ENGINES-1:0]                    out_tic_valid;
-
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine_ports
-    assign dispatch[engine].valid        = dispatch_valid[engine];
-    assign dispatch[engine].channel      = dispatch_channel[engine];
-    assign dispatch[engine].block        = out_block[engine];
-    assign dispatch[engine].start        = out_start[engine];
-    assign dispatch[engine].start_sample = out_state[engine].next_sample;
-    assign dispatch[engine].cfg          = out_cfg[engine];
-    assign dispatch[engine].state        = out_state[engine];
-    assign dispatch[engine].update       = out_update[engine];
-    assign dispatch[engine].tic_sample   = out_tic_sample[engine];
-    assign dispatch[engine].tic_valid    = out_tic_valid[engine];
-    assign dispatch_ready[engine]        = dispatch[engine].ready;
+    assign writeback_valid[engine]    = writeback[engine].valid;
+    assign writeback_ready[engine]    = writeback[engine].ready;
 
-    assign writeback_valid[engine]       = writeback[engine].valid;
-    assign writeback_channel[engine]     = writeback[engine].channel;
-    assign writeback_state[engine]       = writeback[engine].state;
-    assign writeback_boundary[engine]    = writeback[engine].boundary;
-    assign writeback_update_used[engine] = writeback[engine].update_used;
-    assign writeback_stopped[engine]     = writeback[engine].stopped;
-    assign writeback_overrun[engine]     = writeback[engine].overrun;
-    assign writeback[engine].ready       = writeback_ready[engine];
-
-    assign writeback_latched[engine]     = writeback[engine].tic_latched;
-    assign source_valid[engine]          = engine_dumps[engine].valid && !engine_latch[engine];
-    assign source_data[engine]           = engine_dumps[engine].data;
-    assign engine_dumps[engine].ready    = record_ready[engine];
+    assign writeback_latched[engine]  = writeback[engine].tic_latched;
+    assign source_valid[engine]       = engine_dumps[engine].valid && !engine_latch[engine];
+    assign source_data[engine]        = engine_dumps[engine].data;
+    assign engine_dumps[engine].ready = record_ready[engine];
   end
 
   logic                       request_valid;
@@ -161,7 +124,6 @@ module kg_sched
   // ==========================================================================
 
   logic           [NUM_CHANNELS-1:0]             active_q;
-  logic           [NUM_CHANNELS-1:0]             halting_q;
   halt_e          [NUM_CHANNELS-1:0]             halt_kind_q;
   logic           [NUM_CHANNELS-1:0]             outstanding_q;
   logic           [NUM_CHANNELS-1:0]             slew_command_q;
@@ -190,7 +152,7 @@ module kg_sched
   logic                                          window_read_grant;
   logic                                          side_request;
   logic                                          c_valid_q;
-  logic           [   CHANNEL_W-1:0]             c_channel_q;
+  logic           [   CHANNEL_W-1:0]             c_channel;
   logic                                          pick_valid;
   logic           [        CH_W-1:0]             pick_channel;
 
@@ -264,9 +226,8 @@ module kg_sched
   // Pick (stages A and B)
   // ==========================================================================
 
-  logic                      any_engine_free;
-  logic [ENGINE_INDEX_W-1:0] free_engine;
-  logic                      pick_enable;
+  logic any_engine_free;
+  logic pick_enable;
 
   assign pick_enable = rst_n && any_engine_free && !side_request && !restart;
 
@@ -287,30 +248,10 @@ module kg_sched
   // Dispatch pipeline (stages C, D and E)
   // ==========================================================================
 
-  logic [ENGINE_INDEX_W-1:0] c_engine_q;
-  logic                      c_still_ready;
-  logic                      c_cancel;
-  logic [          CH_W-1:0] c_index;
+  logic            c_pass;
+  logic [CH_W-1:0] c_index;
 
-  assign c_index = CH_W'(c_channel_q);
-  assign c_still_ready = active_q[c_index] && !halting_q[c_index] && !outstanding_q[c_index] &&
-      !slew_command_q[c_index] && !slew_loop_q[c_index];
-  assign c_cancel = c_valid_q && !c_still_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
-      c_valid_q <= 1'b0;
-    end else begin
-      c_valid_q <= pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      c_channel_q <= CHANNEL_W'(pick_channel);
-      c_engine_q  <= free_engine;
-    end
-  end
+  assign c_index = CH_W'(c_channel);
 
   // Ring and TIC views by band code
   logic [BAND_SLOTS-1:0]                    complete_any;
@@ -355,12 +296,11 @@ module kg_sched
       .rst_n             (rst_n),
       .restart           (restart),
       .c_valid           (c_valid_q),
-      .c_pass            (c_valid_q && !c_cancel),
-      .c_channel         (c_channel_q),
-      .c_engine          (c_engine_q),
+      .c_channel         (c_channel),
+      .c_pass            (c_pass),
       .pick_valid        (pick_valid),
+      .pick_channel      (CHANNEL_W'(pick_channel)),
       .any_engine_free   (any_engine_free),
-      .free_engine       (free_engine),
       .c_mode            (mode_q[c_index]),
       .c_loop_written    (loop_written_q[c_index]),
       .c_band            (c_band),
@@ -381,16 +321,7 @@ module kg_sched
       .e_overrun         (e_overrun),
       .e_channel         (e_channel),
       .e_lag             (e_lag),
-      .dispatch_ready    (dispatch_ready),
-      .out_valid         (dispatch_valid),
-      .out_channel       (dispatch_channel),
-      .out_block         (out_block),
-      .out_start         (out_start),
-      .out_cfg           (out_cfg),
-      .out_state         (out_state),
-      .out_update        (out_update),
-      .out_tic_sample    (out_tic_sample),
-      .out_tic_valid     (out_tic_valid),
+      .dispatch          (dispatch),
       .writeback_taken   (writeback_valid & writeback_ready),
       .engine_epoch      (engine_epoch),
       .engine_next_epoch (engine_next_epoch),
@@ -428,32 +359,25 @@ module kg_sched
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ENGINES (NUM_ENGINES)
   ) writeback_inst (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .take_enable          (request_queue_ready && !control_state_write && !control_request_valid),
-      .writeback_valid      (writeback_valid),
-      .writeback_ready      (writeback_ready),
-      .writeback_channel    (writeback_channel),
-      .writeback_state      (writeback_state),
-      .writeback_boundary   (writeback_boundary),
-      .writeback_update_used(writeback_update_used),
-      .writeback_stopped    (writeback_stopped),
-      .writeback_overrun    (writeback_overrun),
-      .engine_epoch         (engine_epoch),
-      .engine_next_epoch    (engine_next_epoch),
-      .engine_mode_valid    (engine_mode_valid),
-      .engine_mode          (engine_mode),
-      .channel_mode         (mode_q),
-      .taken                (wb_taken),
-      .channel              (wb_channel),
-      .state                (wb_state),
-      .boundary             (wb_boundary),
-      .stopped              (wb_stopped),
-      .overrun              (wb_overrun),
-      .mode_after           (wb_mode_after),
-      .request              (wb_request),
-      .request_kind         (wb_request_kind),
-      .request_epoch        (wb_request_epoch)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .take_enable      (request_queue_ready && !control_state_write && !control_request_valid),
+      .writeback        (writeback),
+      .engine_epoch     (engine_epoch),
+      .engine_next_epoch(engine_next_epoch),
+      .engine_mode_valid(engine_mode_valid),
+      .engine_mode      (engine_mode),
+      .channel_mode     (mode_q),
+      .taken            (wb_taken),
+      .channel          (wb_channel),
+      .state            (wb_state),
+      .boundary         (wb_boundary),
+      .stopped          (wb_stopped),
+      .overrun          (wb_overrun),
+      .mode_after       (wb_mode_after),
+      .request          (wb_request),
+      .request_kind     (wb_request_kind),
+      .request_epoch    (wb_request_epoch)
   );
 
   assign wb_index = CH_W'(wb_channel);
@@ -641,8 +565,9 @@ module kg_sched
       .newest_any          (newest_any),
       .pick_valid          (pick_valid),
       .pick_channel        (pick_channel),
-      .c_cancel            (c_cancel),
+      .c_valid             (c_valid_q),
       .c_index             (c_index),
+      .c_pass              (c_pass),
       .e_dispatch          (e_dispatch),
       .e_cancel            (e_cancel),
       .e_overrun           (e_overrun),
@@ -681,7 +606,6 @@ module kg_sched
       .stopped_reason      (stopped_reason),
       .stop_counts         (stop_counts),
       .active_q            (active_q),
-      .halting_q           (halting_q),
       .halt_kind_q         (halt_kind_q),
       .outstanding_q       (outstanding_q),
       .slew_command_q      (slew_command_q),
@@ -738,77 +662,34 @@ module kg_sched
   );
 
   // ==========================================================================
-  // Records toward the dump ring
+  // Records and configuration toward the loop engine
   // ==========================================================================
 
-  // A dump carries the mode in force at its epoch, which is the channel's
-  // mode when the dump enters the queue, because the write-back of its block
-  // follows it.
-  localparam int SIDE_W = $bits(dump_side_t);
-
-  dump_side_t [        SOURCES-1:0]                      source_side;
-  logic       [        SOURCES-1:0][RECORD_W+SIDE_W-1:0] queue_in;
-  logic       [RECORD_W+SIDE_W-1:0]                      queue_out;
-
-  always_comb begin
-    loop_owed       = 1'b0;
-    loop_owed_index = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      source_side[source].mode = LOOP_OPEN;
-      source_side[source].ring = 1'b1;
-      if (source < NUM_ENGINES) begin
-        source_side[source].mode = mode_q[CH_W'(source_data[source][12:6])];
-        if (source_valid[source] && source_ready[source] &&
-            source_data[source][3:0] == 4'(REC_DUMP) &&
-            (source_side[source].mode == LOOP_TRACKING || source_side[source].mode == LOOP_TONG)) begin
-          loop_owed       = 1'b1;
-          loop_owed_index = CH_W'(source_data[source][12:6]);
-        end
-      end
-      queue_in[source] = {source_side[source], source_data[source]};
-    end
-  end
-
-  kg_sched_dump_queue #(
-      .SOURCES(SOURCES),
-      .DEPTH  (2),
-      .WIDTH  (RECORD_W + SIDE_W)
-  ) dump_queue_inst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .source_valid(source_valid),
-      .source_ready(source_ready),
-      .source_data (queue_in),
-      .ring_valid  (ring_valid),
-      .ring_ready  (ring_ready),
-      .ring_data   (queue_out)
+  kg_sched_records #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
+  ) records_inst (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .source_valid     (source_valid),
+      .source_ready     (source_ready),
+      .source_data      (source_data),
+      .channel_mode     (mode_q),
+      .loop_owed        (loop_owed),
+      .loop_owed_index  (loop_owed_index),
+      .ring_valid       (ring_valid),
+      .ring_ready       (ring_ready),
+      .ring_data        (ring_data),
+      .ring_side        (ring_side),
+      .cfg_write_valid  (cfg_write_valid),
+      .cfg_write_channel(cfg_write_channel),
+      .cfg_write_data   (cfg_write_data),
+      .loop_cfg_valid   (loop_cfg_valid),
+      .loop_cfg_channel (loop_cfg_channel),
+      .loop_cfg         (loop_cfg)
   );
 
-  assign ring_data           = queue_out[RECORD_W-1:0];
-  assign ring_side           = queue_out[RECORD_W+SIDE_W-1:RECORD_W];
-
-  // ==========================================================================
-  // Loop engine configuration
-  // ==========================================================================
-
-  // The loop engine keeps its own copy of the words it needs, written with
-  // the context.
-  assign loop_cfg_valid      = cfg_write_valid;
-  assign loop_cfg_channel    = cfg_write_channel;
   assign loop_status_channel = window_read_channel;
-
-  always_comb begin
-    loop_cfg.data_enable        = cfg_write_data[WORD_CTRL][4];
-    loop_cfg.bandwidth          = cfg_write_data[WORD_CTRL][19:16];
-    loop_cfg.very_early         = cfg_write_data[WORD_TAPS_EARLY][15:0];
-    loop_cfg.very_late          = cfg_write_data[WORD_TAPS_LATE][31:16];
-    loop_cfg.start_code_rate    = cfg_write_data[WORD_START_CODE_RATE];
-    loop_cfg.start_carrier_rate = cfg_write_data[WORD_START_CARRIER_RATE];
-    loop_cfg.aiding             = cfg_write_data[WORD_AIDING];
-    loop_cfg.tong               = cfg_write_data[WORD_TONG];
-    loop_cfg.tong_threshold     = cfg_write_data[WORD_TONG_THRESHOLD];
-    loop_cfg.bump_limit         = cfg_write_data[WORD_BUMP][7:0];
-  end
 
   // ==========================================================================
   // Status

@@ -2,7 +2,29 @@
 // kg_sched_binds.sv : checker binding for the scheduler
 // ============================================================================
 
+// The dispatch handshakes and the write-back channels are taken from the
+// units that unpack the engine interfaces.
 bind kg_sched kg_sched_checker #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_ENGINES (NUM_ENGINES)
-) sched_checker (.*);
+) sched_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .restart          (restart),
+    .dispatch_valid   (dispatch_inst.out_valid),
+    .dispatch_ready   (dispatch_inst.dispatch_ready),
+    .dispatch_channel (dispatch_inst.out_channel),
+    .writeback_valid  (writeback_valid),
+    .writeback_ready  (writeback_ready),
+    .writeback_channel(writeback_inst.writeback_channel),
+    .request_valid    (request_valid),
+    .request_ready    (request_ready),
+    .request_channel  (request_channel),
+    .answer_valid     (answer_valid),
+    .answer_ready     (answer_ready),
+    .answer_channel   (answer_channel),
+    .ring_valid       (ring_valid),
+    .ring_ready       (ring_ready),
+    .ring_data        (ring_data),
+    .source_ready     (source_ready)
+);

@@ -247,6 +247,7 @@ module kg_sched_control
   logic                                 job_ready;
   logic                                 job_slew;
   logic signed      [   POSITION_W-1:0] job_position;
+  logic                                 job_fraction;
   logic             [     PERIOD_W-1:0] job_period;
   logic                                 result_valid;
   logic             [CODE_LENGTH_W-1:0] result_chip;
@@ -265,6 +266,8 @@ module kg_sched_control
       slew_value_q
   ) >>> 8) + (slew_start_q ? POSITION_W'(start_chip) : '0) : POSITION_W'(start_chip);
   assign job_period = (!job_slew || slew_start_q) ? PERIOD_W'(start_period) : '0;
+  assign job_fraction = (job_slew && slew_value_q[7:0] != '0) ||
+      ((!job_slew || slew_start_q) && cfg_q[WORD_START_FRACTION] != '0);
 
   kg_sched_positioner #(
       .POSITION_W(POSITION_W)
@@ -275,6 +278,7 @@ module kg_sched_control
       .job_ready           (job_ready),
       .job_slew            (job_slew),
       .job_position        (job_position),
+      .job_fraction        (job_fraction),
       .job_length          (cfg_length),
       .job_periods         (cfg_periods),
       .job_period          (job_period),

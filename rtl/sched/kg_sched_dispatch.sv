@@ -12,22 +12,21 @@ module kg_sched_dispatch
     input logic rst_n,
     input logic restart,
 
-    // Stage C
-    input logic                                                           c_valid,
-    input logic                                                           c_pass,
-    input logic       [                                    CHANNEL_W-1:0] c_channel,
-    input logic       [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] c_engine,
-    input loop_mode_e                                                     c_mode,
-    input logic                                                           c_loop_written,
-    input logic       [                                       BAND_W-1:0] c_band,
-    input logic       [                                BLOCK_INDEX_W-1:0] c_newest,
-    input logic       [                                BLOCK_INDEX_W-1:0] c_first,
-    input logic                                                           c_ring_valid,
+    // Stage C, and the flags of its channel
+    output logic                           c_valid,
+    output logic       [    CHANNEL_W-1:0] c_channel,
+    input  logic                           c_pass,
+    input  loop_mode_e                     c_mode,
+    input  logic                           c_loop_written,
+    input  logic       [       BAND_W-1:0] c_band,
+    input  logic       [BLOCK_INDEX_W-1:0] c_newest,
+    input  logic       [BLOCK_INDEX_W-1:0] c_first,
+    input  logic                           c_ring_valid,
 
     // Engine for the next pick
-    input  logic                                                     pick_valid,
-    output logic                                                     any_engine_free,
-    output logic [((NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1)-1:0] free_engine,
+    input  logic                 pick_valid,
+    input  logic [CHANNEL_W-1:0] pick_channel,
+    output logic                 any_engine_free,
 
     // Context words of stage D
     input cfg_words_t     cfg_rdata,
@@ -49,17 +48,7 @@ module kg_sched_dispatch
     output logic [CHANNEL_W-1:0] e_channel,
     output logic [    LAG_W-1:0] e_lag,
 
-    // Dispatch registers
-    input  logic         [NUM_ENGINES-1:0]                    dispatch_ready,
-    output logic         [NUM_ENGINES-1:0]                    out_valid,
-    output logic         [NUM_ENGINES-1:0][    CHANNEL_W-1:0] out_channel,
-    output logic         [NUM_ENGINES-1:0][BLOCK_INDEX_W-1:0] out_block,
-    output logic         [NUM_ENGINES-1:0]                    out_start,
-    output chan_cfg_t    [NUM_ENGINES-1:0]                    out_cfg,
-    output chan_state_t  [NUM_ENGINES-1:0]                    out_state,
-    output chan_update_t [NUM_ENGINES-1:0]                    out_update,
-    output logic         [NUM_ENGINES-1:0][      INDEX_W-1:0] out_tic_sample,
-    output logic         [NUM_ENGINES-1:0]                    out_tic_valid,
+    kg_if_dispatch.scheduler dispatch[NUM_ENGINES],
 
     // What each engine was given, for its write-back
     input  logic       [NUM_ENGINES-1:0]              writeback_taken,
@@ -72,14 +61,20 @@ module kg_sched_dispatch
   localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int ENGINE_JOBS = 2;
 
+  logic [   NUM_ENGINES-1:0]                dispatch_ready;
+  logic [   NUM_ENGINES-1:0]                out_valid;
+  logic [   NUM_ENGINES-1:0][CHANNEL_W-1:0] out_channel;
+
   // ==========================================================================
   // Free engines
   // ==========================================================================
 
-  logic [   NUM_ENGINES-1:0] reserved_q;
-  logic [ENGINE_INDEX_W-1:0] e_engine;
-  logic [   NUM_ENGINES-1:0] engine_free;
-  logic                      c_cancel;
+  logic [   NUM_ENGINES-1:0]                reserved_q;
+  logic [ENGINE_INDEX_W-1:0]                free_engine;
+  logic [ENGINE_INDEX_W-1:0]                c_engine_q;
+  logic [ENGINE_INDEX_W-1:0]                e_engine;
+  logic [   NUM_ENGINES-1:0]                engine_free;
+  logic                                     c_cancel;
 
   assign c_cancel        = c_valid && !c_pass;
   assign engine_free     = dispatch_ready & ~reserved_q & ~out_valid;
@@ -101,11 +96,30 @@ module kg_sched_dispatch
         reserved_q[engine] <= 1'b0;
       end else if (pick_valid && free_engine == ENGINE_INDEX_W'(engine)) begin
         reserved_q[engine] <= 1'b1;
-      end else if ((c_cancel && c_engine == ENGINE_INDEX_W'(engine)) ||
+      end else if ((c_cancel && c_engine_q == ENGINE_INDEX_W'(engine)) ||
                    ((e_dispatch || e_cancel || e_overrun) &&
                     e_engine == ENGINE_INDEX_W'(engine))) begin
         reserved_q[engine] <= 1'b0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Stage C
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      c_valid <= 1'b0;
+    end else begin
+      c_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      c_channel  <= pick_channel;
+      c_engine_q <= free_engine;
     end
   end
 
@@ -141,7 +155,7 @@ module kg_sched_dispatch
   always_ff @(posedge clk) begin
     if (c_valid) begin
       d_channel_q      <= c_channel;
-      d_engine_q       <= c_engine;
+      d_engine_q       <= c_engine_q;
       d_mode_q         <= c_mode;
       d_loop_written_q <= c_loop_written;
       d_band_q         <= c_band;
@@ -286,15 +300,34 @@ module kg_sched_dispatch
   } job_t;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_dispatch
-    logic load;
-    logic handshake;
-    job_t out_job_q;
-    job_t job_q     [ENGINE_JOBS];
-    logic take_q;
-    logic give_q;
+    logic                             load;
+    logic                             handshake;
+    job_t                             out_job_q;
+    job_t                             job_q          [ENGINE_JOBS];
+    logic                             take_q;
+    logic                             give_q;
+    logic         [BLOCK_INDEX_W-1:0] out_block;
+    logic                             out_start;
+    chan_cfg_t                        out_cfg;
+    chan_state_t                      out_state;
+    chan_update_t                     out_update;
+    logic         [      INDEX_W-1:0] out_tic_sample;
+    logic                             out_tic_valid;
 
-    assign load = e_dispatch && (e_engine_q == ENGINE_INDEX_W'(engine));
-    assign handshake = out_valid[engine] && dispatch_ready[engine];
+    assign dispatch_ready[engine]        = dispatch[engine].ready;
+    assign dispatch[engine].valid        = out_valid[engine];
+    assign dispatch[engine].channel      = out_channel[engine];
+    assign dispatch[engine].block        = out_block;
+    assign dispatch[engine].start        = out_start;
+    assign dispatch[engine].start_sample = out_state.next_sample;
+    assign dispatch[engine].cfg          = out_cfg;
+    assign dispatch[engine].state        = out_state;
+    assign dispatch[engine].update       = out_update;
+    assign dispatch[engine].tic_sample   = out_tic_sample;
+    assign dispatch[engine].tic_valid    = out_tic_valid;
+
+    assign load                          = e_dispatch && (e_engine_q == ENGINE_INDEX_W'(engine));
+    assign handshake                     = out_valid[engine] && dispatch_ready[engine];
 
     always_ff @(posedge clk) begin
       if (!rst_n || restart) begin
@@ -308,18 +341,18 @@ module kg_sched_dispatch
 
     always_ff @(posedge clk) begin
       if (load) begin
-        out_channel[engine]    <= e_channel_q;
-        out_block[engine]      <= e_block_q;
-        out_start[engine]      <= !e_state_q.started;
-        out_cfg[engine]        <= e_cfg_q;
-        out_state[engine]      <= e_state_q;
-        out_update[engine]     <= merged;
-        out_tic_sample[engine] <= e_tic_sample_q;
-        out_tic_valid[engine]  <= e_tic_valid_q;
-        out_job_q.epoch        <= merged.epoch;
-        out_job_q.next_epoch   <= merged.epoch + 1'b1;
-        out_job_q.mode_valid   <= merged.loop_mode_valid;
-        out_job_q.mode         <= merged.loop_mode;
+        out_channel[engine]  <= e_channel_q;
+        out_block            <= e_block_q;
+        out_start            <= !e_state_q.started;
+        out_cfg              <= e_cfg_q;
+        out_state            <= e_state_q;
+        out_update           <= merged;
+        out_tic_sample       <= e_tic_sample_q;
+        out_tic_valid        <= e_tic_valid_q;
+        out_job_q.epoch      <= merged.epoch;
+        out_job_q.next_epoch <= merged.epoch + 1'b1;
+        out_job_q.mode_valid <= merged.loop_mode_valid;
+        out_job_q.mode       <= merged.loop_mode;
       end
     end
 

@@ -19,15 +19,16 @@ module kg_sched_flags
     input logic [(1<<BAND_W)-1:0][BLOCK_INDEX_W-1:0] newest_any,
 
     // Pick and dispatch
-    input logic                            pick_valid,
-    input logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
-    input logic                            c_cancel,
-    input logic [$clog2(NUM_CHANNELS)-1:0] c_index,
-    input logic                            e_dispatch,
-    input logic                            e_cancel,
-    input logic                            e_overrun,
-    input logic [$clog2(NUM_CHANNELS)-1:0] e_index,
-    input logic [               LAG_W-1:0] e_lag,
+    input  logic                            pick_valid,
+    input  logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
+    input  logic                            c_valid,
+    input  logic [$clog2(NUM_CHANNELS)-1:0] c_index,
+    output logic                            c_pass,
+    input  logic                            e_dispatch,
+    input  logic                            e_cancel,
+    input  logic                            e_overrun,
+    input  logic [$clog2(NUM_CHANNELS)-1:0] e_index,
+    input  logic [               LAG_W-1:0] e_lag,
 
     // Write-back
     input logic                                  wb_commit,
@@ -68,7 +69,6 @@ module kg_sched_flags
     input logic                                  stop_counts,
 
     output logic       [NUM_CHANNELS-1:0]             active_q,
-    output logic       [NUM_CHANNELS-1:0]             halting_q,
     output halt_e      [NUM_CHANNELS-1:0]             halt_kind_q,
     output logic       [NUM_CHANNELS-1:0]             outstanding_q,
     output logic       [NUM_CHANNELS-1:0]             slew_command_q,
@@ -94,6 +94,7 @@ module kg_sched_flags
   // ==========================================================================
 
   logic [NUM_CHANNELS-1:0]            queued_q;
+  logic [NUM_CHANNELS-1:0]            halting_q;
   logic [NUM_CHANNELS-1:0]            starting_q;
   logic [NUM_CHANNELS-1:0]            held_q;
   logic [NUM_CHANNELS-1:0]            loop_pending_q;
@@ -108,6 +109,13 @@ module kg_sched_flags
       ahead[channel] = active_q[channel] && !held_q[channel] && lag_q[channel][LAG_W-1];
     end
   end
+
+  // A stage C channel that stopped being ready since its pick is cancelled
+  logic c_cancel;
+
+  assign c_pass = c_valid && active_q[c_index] && !halting_q[c_index] && !outstanding_q[c_index] &&
+      !slew_command_q[c_index] && !slew_loop_q[c_index];
+  assign c_cancel = c_valid && !c_pass;
 
   assign window_active = active_q | starting_q | queued_q;
   assign start_blocked = active_q | starting_q | held_q | halting_q | outstanding_q;

@@ -14,6 +14,7 @@ module kg_sched_positioner
     output logic                                                 job_ready,
     input  logic                                                 job_slew,
     input  logic signed [   POSITION_W-1:0]                      job_position,
+    input  logic                                                 job_fraction,
     input  logic        [CODE_LENGTH_W-1:0]                      job_length,
     input  logic        [              7:0]                      job_periods,
     input  logic        [     PERIOD_W-1:0]                      job_period,
@@ -68,6 +69,7 @@ module kg_sched_positioner
 
   logic                                      slew_q;
   logic signed [ POSITION_W-1:0]             position_q;
+  logic                                      fraction_q;
   logic        [  DIVISOR_W-1:0]             length_q;
   logic        [            7:0]             periods_q;
   logic        [            9:0]             min_chips_q;
@@ -269,6 +271,7 @@ module kg_sched_positioner
     if (state_q == ST_IDLE && job_valid) begin
       slew_q             <= job_slew;
       position_q         <= job_position;
+      fraction_q         <= job_fraction;
       length_q           <= job_length;
       periods_q          <= job_periods;
       min_chips_q        <= job_min_chips;
@@ -355,7 +358,10 @@ module kg_sched_positioner
 
   logic lengthened;
 
-  assign lengthened = chips_left < $signed((PRODUCT_W + 1)'(min_chips_q));
+  // A nonzero fraction can carry a chip, so an epoch of exactly the minimum
+  // is lengthened too when the position has one.
+  assign lengthened = (chips_left < $signed((PRODUCT_W + 1)'(min_chips_q))) ||
+      (chips_left == $signed((PRODUCT_W + 1)'(min_chips_q)) && fraction_q);
 
   assign result_chip = chip_q;
   assign result_period = period_q;

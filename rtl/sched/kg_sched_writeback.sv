@@ -14,14 +14,7 @@ module kg_sched_writeback
 
     input logic take_enable,
 
-    input  logic        [NUM_ENGINES-1:0]                writeback_valid,
-    output logic        [NUM_ENGINES-1:0]                writeback_ready,
-    input  logic        [NUM_ENGINES-1:0][CHANNEL_W-1:0] writeback_channel,
-    input  chan_state_t [NUM_ENGINES-1:0]                writeback_state,
-    input  logic        [NUM_ENGINES-1:0]                writeback_boundary,
-    input  logic        [NUM_ENGINES-1:0]                writeback_update_used,
-    input  logic        [NUM_ENGINES-1:0]                writeback_stopped,
-    input  logic        [NUM_ENGINES-1:0]                writeback_overrun,
+    kg_if_writeback.scheduler writeback[NUM_ENGINES],
 
     input logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch,
     input logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch,
@@ -43,6 +36,30 @@ module kg_sched_writeback
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
+  // ==========================================================================
+  // Engine ports
+  // ==========================================================================
+
+  logic        [NUM_ENGINES-1:0]                writeback_valid;
+  logic        [NUM_ENGINES-1:0]                writeback_ready;
+  logic        [NUM_ENGINES-1:0][CHANNEL_W-1:0] writeback_channel;
+  chan_state_t [NUM_ENGINES-1:0]                writeback_state;
+  logic        [NUM_ENGINES-1:0]                writeback_boundary;
+  logic        [NUM_ENGINES-1:0]                writeback_update_used;
+  logic        [NUM_ENGINES-1:0]                writeback_stopped;
+  logic        [NUM_ENGINES-1:0]                writeback_overrun;
+
+  for (genvar index = 0; index < NUM_ENGINES; index++) begin : gen_ports
+    assign writeback_valid[index]       = writeback[index].valid;
+    assign writeback_channel[index]     = writeback[index].channel;
+    assign writeback_state[index]       = writeback[index].state;
+    assign writeback_boundary[index]    = writeback[index].boundary;
+    assign writeback_update_used[index] = writeback[index].update_used;
+    assign writeback_stopped[index]     = writeback[index].stopped;
+    assign writeback_overrun[index]     = writeback[index].overrun;
+    assign writeback[index].ready       = writeback_ready[index];
+  end
 
   // ==========================================================================
   // Round robin

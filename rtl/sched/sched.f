@@ -7,6 +7,7 @@ rtl/sched/kg_sched_merge.sv
 rtl/sched/kg_sched_dispatch.sv
 rtl/sched/kg_sched_writeback.sv
 rtl/sched/kg_sched_dump_queue.sv
+rtl/sched/kg_sched_records.sv
 rtl/sched/kg_sched_occupancy.sv
 rtl/sched/kg_sched_context_ram.sv
 rtl/sched/kg_sched_context.sv

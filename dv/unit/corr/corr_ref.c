@@ -16,7 +16,7 @@
 #define BLOCK_SAMPLES 1024
 
 enum { CMD_CODE_RATE = 1, CMD_CARRIER_RATE = 2, CMD_SLEW = 3, CMD_TAPS = 4, CMD_STOP = 5 };
-enum { FLAG_FIRST = 0, FLAG_SLEW = 1, FLAG_RATE = 2, FLAG_FINAL = 6 };
+enum { FLAG_FIRST = 0, FLAG_SLEW = 1, FLAG_RATE = 2, FLAG_FINAL = 6, FLAG_RING_OFF = 7 };
 enum { TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP, TAPS };
 
 typedef struct {
@@ -339,12 +339,13 @@ static uint32_t *new_record(channel_t *c) {
   return r;
 }
 
+/* A channel with DUMP_ENABLE clear still dumps toward the loop engine, with
+   the engine's ring-off mark in flag bit 7. */
 static void write_dump(channel_t *c, int ch, int64_t last, int final) {
-  uint32_t *r;
-  if (!c->dump_enable) return;
-  r = new_record(c);
-  r[0] = 1U | ((uint32_t)c->band << 4) | ((uint32_t)ch << 6) |
-         ((uint32_t)(c->flags | (final << FLAG_FINAL)) << 16);
+  uint32_t *r = new_record(c);
+  uint32_t flags = (uint32_t)(c->flags | (final << FLAG_FINAL));
+  if (!c->dump_enable) flags |= 1U << FLAG_RING_OFF;
+  r[0] = 1U | ((uint32_t)c->band << 4) | ((uint32_t)ch << 6) | (flags << 16);
   r[1] = c->epoch;
   r[2] = (c->count & 0xFFFFFFU) | ((uint32_t)(last & 0xFF) << 24);
   r[3] = (uint32_t)(last >> 8);

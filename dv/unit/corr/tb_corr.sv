@@ -265,6 +265,7 @@ module tb_corr;
   int          jobs_sent = 0;
   int          jobs_done = 0;
   int          records_seen = 0;
+  int          ring_off_dumps = 0;
   int          boundary_lanes          [LANES_PER_WORD];
   int          start_lanes             [LANES_PER_WORD];
   int          tic_lanes               [LANES_PER_WORD];
@@ -331,7 +332,8 @@ module tb_corr;
     cfg[ch].band = BAND_W'(band);
     cfg[ch].data_enable = data_enable[0];
     cfg[ch].modulation = modulation_e'(modulation);
-    cfg[ch].dump_enable = ($urandom_range(0, 9) != 0);
+    // Channel 1 always runs with DUMP_ENABLE clear
+    cfg[ch].dump_enable = ($urandom_range(0, 9) != 0) && (ch != 1);
     cfg[ch].length = CODE_LENGTH_W'(length);
     cfg[ch].periods = 8'(periods);
     cfg[ch].pilot.memory = memory_pilot;
@@ -633,6 +635,7 @@ module tb_corr;
       int ch;
       ch = int'(dumps.data[12:6]);
       records_seen++;
+      if (dumps.data[3:0] == REC_DUMP && dumps.data[16+FLAG_RING_OFF]) ring_off_dumps++;
       if (ch >= channel_count) begin
         fail($sformatf("record for channel %0d, which does not exist", ch));
       end else if (overrun_job[ch]) begin
@@ -886,6 +889,8 @@ module tb_corr;
     $display(
         "tb_corr: lanes %0d mode %s seed %0d: %0d jobs (%0d dropped), %0d records, %0d slews, %0d rate boundaries",
         NUM_LANES, mode, seed, jobs_done, dropped_jobs, records_seen, slews, rate_boundaries);
+    $display("tb_corr: %0d dumps of channels with DUMP_ENABLE clear", ring_off_dumps);
+    if (mode == "random" && ring_off_dumps == 0) fail("no dump of a channel with DUMP_ENABLE clear");
     $display(
         "tb_corr: slews %0d: %0d backward, %0d over the primary wrap forward, %0d backward, %0d lengthened, %0d on a minimum-length epoch",
         slews, slews_back, slews_wrap_forward, slews_wrap_back, slews_lengthened, slews_min_epoch);

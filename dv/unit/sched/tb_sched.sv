@@ -225,7 +225,8 @@ module tb_sched #(
   } position_t;
 
   // Interface specification, code slew: chip r, period (s mod ML) div L,
-  // lengthened when R = ML - (s mod ML) is below the minimum, and each
+  // lengthened when R = ML - (s mod ML) is below the minimum, or equal to it
+  // with a nonzero fraction (s_f, or the start fraction at the start), and each
   // secondary index moved by q modulo its length. The LFSR states are those
   // of chip (r - 16) mod L. A slew that names the start epoch is added to
   // the start position m L + j instead of to zero.
@@ -250,7 +251,9 @@ module tb_sched #(
 
     position.chip = 14'(floor_mod(s, length));
     position.period = 9'(s_mod / length);
-    position.lengthened = (epoch_chips - s_mod) < min_chips(word_band(words));
+    position.lengthened = (epoch_chips - s_mod) < min_chips(word_band(words)) ||
+        ((epoch_chips - s_mod) == min_chips(word_band(words)) &&
+         (slew[7:0] != 0 || (at_start && words[W_START_FRACTION] != 0)));
     position.fraction = slew[7:0];
     position.pilot = component_at(words, 0, s - BACK_CHIPS, 0);
     position.data = component_at(words, 1, s - BACK_CHIPS, 0);
@@ -344,7 +347,8 @@ module tb_sched #(
     state.next_sample    = sample;
     state.epoch          = epoch;
     state.period         = 9'(period);
-    state.lengthened     = remaining < min_chips(word_band(words));
+    state.lengthened     = remaining < min_chips(word_band(words)) ||
+        (remaining == min_chips(word_band(words)) && words[W_START_FRACTION] != 0);
     state.chip           = 14'(chip);
     state.fraction       = words[W_START_FRACTION];
     state.pilot          = component_at(words, 0, chip - BACK_CHIPS, secondary);
@@ -412,6 +416,7 @@ module tb_sched #(
   int                                            overrun_percent = 0;
   int                                            command_percent = 40;
   int                                            slew_percent = 20;
+  int                                            slew_fraction_percent = 0;
   int                                            stop_percent = 0;
   int                                            loop_percent = 0;
   int                                            answer_delay_max = 4;
@@ -423,6 +428,8 @@ module tb_sched #(
   int                                            dispatches = 0;
   int                                            writebacks = 0;
   int                                            dumps_seen_total = 0;
+  int                                            ring_off_dumps = 0;
+  dump_side_t                                    expected_side              [NUM_CHANNELS][$];
   int                                            stops_by_reason            [           8];
   int                                            overrun_expected_total = 0;
   logic                                          checking_priority = 1'b0;
@@ -738,6 +745,14 @@ module tb_sched #(
         span              = epoch_chips * 3;
         update.slew_valid = 1'b1;
         update.slew_value = 32'($signed($urandom_range(0, 2 * span * 256)) - span * 256);
+
+        // Exactly the minimum left, with a fraction that can carry
+        if (slew_fraction_percent > 0 && $urandom_range(0, 99) < slew_fraction_percent) begin
+          int left;
+          left = epoch_chips - min_chips(word_band(words_q[channel]));
+          update.slew_value = 32'(($signed($urandom_range(0, 6)) - 3) * epoch_chips * 256 +
+                                  left * 256 + $urandom_range(1, 255));
+        end
 
         // Exact period and epoch multiples, and one chip either side of them
         if ($urandom_range(0, 3) == 0) begin
@@ -1247,6 +1262,7 @@ module tb_sched #(
           record[5:4]   = cfg.band;
           record[12:6]  = 7'(channel);
           record[23:16] = stopped ? (8'h1 << FLAG_FINAL) : 8'h0;
+          record[16+FLAG_RING_OFF] = !cfg.dump_enable;
           record[63:32] = state.epoch;
           engine_dumps[engine].valid <= 1'b1;
           engine_dumps[engine].data  <= record;
@@ -1321,6 +1337,8 @@ module tb_sched #(
           engine_dumps[engine].data[3:0] == REC_DUMP) begin
         int channel;
         channel = int'(engine_dumps[engine].data[12:6]);
+        expected_side[channel].push_back(
+            '{mode: mode[channel], ring: !engine_dumps[engine].data[16+FLAG_RING_OFF]});
         if (mode[channel] == LOOP_TRACKING || mode[channel] == LOOP_TONG) begin
           fork
             automatic int loop_channel = channel;
@@ -1358,6 +1376,24 @@ module tb_sched #(
       case (kind)
         REC_DUMP: begin
           dumps_seen_total++;
+          // Dumps of a channel with DUMP_ENABLE clear reach the loop engine
+          // without the ring bit and with the engine's mark cleared.
+          if (expected_side[channel].size() == 0) begin
+            fail($sformatf("ch %0d dump epoch %0d that no engine sent", channel, record[63:32]));
+          end else begin
+            dump_side_t side;
+            side = expected_side[channel].pop_front();
+            if (dump_ring.side !== side) begin
+              fail($sformatf("ch %0d dump epoch %0d side mode %0d ring %b, expected %0d %b",
+                             channel, record[63:32], dump_ring.side.mode, dump_ring.side.ring,
+                             side.mode, side.ring));
+            end
+          end
+          if (record[16+FLAG_RING_OFF]) begin
+            fail($sformatf("ch %0d dump epoch %0d keeps the engine's ring-off mark", channel,
+                           record[63:32]));
+          end
+          if (!dump_ring.side.ring) ring_off_dumps++;
           if (dump_seen[channel] && record[63:32] <= dump_epoch[channel]) begin
             fail($sformatf(
                  "ch %0d dump epoch %0d after %0d", channel, record[63:32], dump_epoch[channel]));
@@ -1376,6 +1412,15 @@ module tb_sched #(
         end
         REC_CHANNEL_STOP: check_stop(channel, record);
         default: fail($sformatf("unknown record kind %0d", kind));
+      endcase
+      case (kind)
+        REC_DUMP: ;
+        default: begin
+          if (dump_ring.side !== '{mode: LOOP_OPEN, ring: 1'b1}) begin
+            fail($sformatf("ch %0d record kind %0d with side mode %0d ring %b", channel, kind,
+                           dump_ring.side.mode, dump_ring.side.ring));
+          end
+        end
       endcase
     end
     dump_ring.ready <= ($urandom_range(0, 99) < record_ready_percent);
@@ -1462,6 +1507,7 @@ module tb_sched #(
       overrun_stops[channel]    = 0;
       stop_epoch_plan[channel]  = -1;
       expected_requests[channel].delete();
+      expected_side[channel].delete();
     end
     stage_jobs.delete();
   endtask
@@ -2023,6 +2069,11 @@ module tb_sched #(
       reset_all();
       test_slew(300);
     end
+    if (test_name == "slew_fraction") begin
+      reset_all();
+      slew_fraction_percent = 50;
+      test_slew(300);
+    end
     if (test_name == "all" || test_name == "merge") begin
       reset_all();
       test_merge(1500);
@@ -2058,6 +2109,10 @@ module tb_sched #(
              merges_checked, loop_merges, slews_checked, priority_checks);
     $display("tb_sched: stops COMMAND %0d OVERRUN %0d TIMEBASE %0d CONFIG %0d", stops_by_reason[1],
              stops_by_reason[2], stops_by_reason[3], stops_by_reason[5]);
+    $display("tb_sched: %0d dumps of channels with DUMP_ENABLE clear", ring_off_dumps);
+    if (dumps_seen_total > 100 && ring_off_dumps == 0) begin
+      fail("no dump of a channel with DUMP_ENABLE clear reached the ring port");
+    end
     if (errors == 0) begin
       $display("PASS tb_sched %s", test_name);
       $finish;
