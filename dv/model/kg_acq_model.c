@@ -37,6 +37,7 @@
 #define PRODUCT_SHIFT  8
 #define CACHE_LIMIT    127
 #define CACHE_BITS     7
+#define REPLICA_SCALE_BITS 12
 #define LEVEL_IN_MAX   7
 #define DECIM_ONE      65536u
 #define DECIM_LIMIT    (1u << 24)
@@ -1184,6 +1185,7 @@ static void replica(int log2, point_t *x)
             x[n].i = value * (3 * sc1 - sc6);
         else
             x[n].i = value;
+        x[n].i *= 1 << REPLICA_SCALE_BITS;
     }
 }
 
@@ -1211,12 +1213,17 @@ static void run_build(void)
         if (q > largest)
             largest = q;
     }
-    slot_exponent = first_exponent + (bit_length((uint64_t)largest) > CACHE_BITS
-                                          ? bit_length((uint64_t)largest) - CACHE_BITS
-                                          : 0);
+
+    /* The slot exponent drops the replica scale, and the store shift puts it back. */
+    slot_exponent = first_exponent - REPLICA_SCALE_BITS +
+                    (bit_length((uint64_t)largest) > CACHE_BITS
+                         ? bit_length((uint64_t)largest) - CACHE_BITS
+                         : 0);
+    if (slot_exponent < 0)
+        error("spectrum build slot exponent %d is negative", slot_exponent);
 
     second_exponent = transform_forward(&acq.forward, set->log2, 0, 0, frame_x, frame_f, &flag);
-    shift = slot_exponent - second_exponent;
+    shift = slot_exponent + REPLICA_SCALE_BITS - second_exponent;
     for (k = 0; k < points; k++) {
         int64_t v[2] = {frame_f[k].i, frame_f[k].q};
         int c;

@@ -36,7 +36,8 @@ task automatic test_occupancy(input longint unsigned adc_samples);
   choose_sample_settings();
   channel_test_start();
   fw_load_random_code(CODE_WORDS_RANDOM);
-  $display("tb_top: acquisition is not built, so it is not running during the measurement");
+  if (acq_feed) $display("tb_top: acquisition jobs run on the L5/E5a ring during the measurement");
+  else $display("tb_top: no acquisition job runs during the measurement");
 
   // ==========================================================================
   // Every channel on L5/E5a

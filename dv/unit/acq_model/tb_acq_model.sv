@@ -188,14 +188,16 @@ module tb_acq_model;
   localparam int L1_BAND = 0;
   localparam int L1_DECIMATION = 4;
   localparam int L1_GROUP_DELAY = 15;
-  localparam int LOG2_POINTS = 14;
+  // 1 ms of L1 C/A (20,460 ring samples) decimated to 4,096 points, about
+  // four samples per chip, and 500 Hz bins over +-5 kHz
+  localparam int LOG2_POINTS = 12;
   localparam int BLOCKS = 4;
   localparam int DOPPLER_BINS = 21;
   localparam real SPACING_HZ = 500.0;
   localparam real DOPPLER_MAX_HZ = 5000.0;
-  localparam int DECIMATION = 81_840;
+  localparam int DECIMATION = 327_360;
   localparam int FIRST_BLOCK = 2;
-  localparam int WINDOW = 16;
+  localparam int WINDOW = 8;
   localparam int SCALE_START = 100;
 
   localparam logic [31:0] ACQ_START_SEARCH = 32'h0000_0015;
@@ -267,6 +269,10 @@ module tb_acq_model;
     real rate_hz = 20.46e6 * 65536.0 / real'(DECIMATION);
     real percent;
 
+    $display(
+        "tb_acq_model: detection with N = %0d, ACQ_DECIM = %0d (%0.2f samples per chip), %0d blocks, %0d bins of %0.0f Hz from %0.0f Hz, window %0d",
+        points, DECIMATION, real'(points) / real'(CODE_CHIPS), BLOCKS, DOPPLER_BINS, SPACING_HZ,
+        -real'(DOPPLER_BINS / 2) * SPACING_HZ, WINDOW);
     for (int number = 0; number < DETECTION_CASES; number++) begin
       longint unsigned seed = seed_base + longint'(number);
       int unsigned feedback1, output1, init1, feedback2, output2, init2;
@@ -375,8 +381,9 @@ module tb_acq_model;
 
     percent = 100.0 * real'(found) / real'(DETECTION_CASES);
     $display(
-        "tb_acq_model: detection at %0.0f dB-Hz, 1 ms coherent, %0d noncoherent: %0d of %0d found (%0.1f%%, target %0d%%), make test row acq_model_detection",
-        CN0_DBHZ, BLOCKS, found, DETECTION_CASES, percent, DETECTION_PERCENT);
+        "tb_acq_model: detection at %0.0f dB-Hz, 1 ms coherent, %0d noncoherent, N = %0d, %0d bins of %0.0f Hz: %0d of %0d found (%0.1f%%, target %0d%%), make test row acq_model_detection",
+        CN0_DBHZ, BLOCKS, points, DOPPLER_BINS, SPACING_HZ, found, DETECTION_CASES, percent,
+        DETECTION_PERCENT);
     if (found * 100 < DETECTION_PERCENT * DETECTION_CASES) fail("detection below the target");
     if (kgm_acq_errors() != 0) fail("the acquisition model reported errors");
   endtask

@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-y rtl/common/macros
++libext+.sv
+-f rtl/acq/acq_fft.f
+-f rtl/acq/acq_fft_checkers.f
+dv/model/kg_acq_dpi.sv
+dv/unit/acq_model/tb_acq_fft_exact.sv
