@@ -427,12 +427,14 @@ module kg_acq_replica
     end
   end
 
+  // The scale keeps values of 1 from rounding to zero in the first pair of
+  // the training frame.
   always_ff @(posedge clk) begin
     out_first_q <= phase_first_q;
     out_last_q  <= phase_last_q;
     out_train_q <= phase_train_q;
     for (int lane = 0; lane < 2; lane++) begin
-      sample_q[lane].i <= ACQ_DATA_W'(value[lane]);
+      sample_q[lane].i <= ACQ_DATA_W'(value[lane]) <<< ACQ_REPLICA_SCALE;
       sample_q[lane].q <= '0;
     end
   end

@@ -144,11 +144,12 @@ module kg_acq_spectrum_build
   // Slot exponent
   // ==========================================================================
 
-  // e_c = e_1 + max(b - 7, 0), with b the bit length of the largest
-  // component. It is ready four cycles after the first frame ends, while
-  // the second frame waits in the delay line.
+  // The second frame is stored at e_1 + max(b - 7, 0), with b the bit
+  // length of the largest component, and the slot keeps that exponent less
+  // the replica scale. It is ready four cycles after the first frame ends,
+  // while the second frame waits in the delay line.
   logic [ LENGTH_W-1:0] length;
-  logic [ACQ_EXP_W-1:0] slot_exponent_q;
+  logic [ACQ_EXP_W-1:0] stored_exponent_q;
   logic [  SHIFT_W-1:0] shift_q;
 
   always_comb begin
@@ -162,7 +163,7 @@ module kg_acq_spectrum_build
 
   always_ff @(posedge clk) begin
     if (largest_ready_q) begin
-      slot_exponent_q <= first_exponent_q +
+      stored_exponent_q <= first_exponent_q +
           ((length > LENGTH_W'(CODE_POINT_W - 1)) ? ACQ_EXP_W'(length - LENGTH_W'(CODE_POINT_W - 1)) :
           '0);
     end
@@ -209,7 +210,7 @@ module kg_acq_spectrum_build
 
   always_ff @(posedge clk) begin
     if (delay_valid_q[DELAY-3] && delay_first_q[DELAY-3]) begin
-      shift_q <= {1'b0, slot_exponent_q} - {1'b0, second_exponent_q};
+      shift_q <= {1'b0, stored_exponent_q} - {1'b0, second_exponent_q};
     end
   end
 
@@ -332,7 +333,7 @@ module kg_acq_spectrum_build
   assign write_enable  = write_q;
   assign write_address = write_address_q;
   assign write_data    = write_data_q;
-  assign exponent      = slot_exponent_q;
+  assign exponent      = stored_exponent_q - ACQ_EXP_W'(ACQ_REPLICA_SCALE);
   assign saturated     = saturated_q;
 
 endmodule

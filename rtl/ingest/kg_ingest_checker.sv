@@ -158,10 +158,13 @@ module kg_ingest_checker
     $fell(adc_ack) |-> $past(!adc_request) || $past(!adc_rst_n));
 
   // The core side empties the FIFO faster than it fills, so no sample of a
-  // running timebase is ever refused
+  // running timebase is ever refused. The FIFO refuses every write while the
+  // ADC side is in reset, and a one-edge reset released by the edge that
+  // takes it is already gone from the unsampled disable condition, so the
+  // sampled reset is part of the antecedent.
   a_write_never_refused :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)
-    adc_ack && adc_request && adc_count_valid |-> fifo_wr_ready);
+    adc_rst_n && adc_ack && adc_request && adc_count_valid |-> fifo_wr_ready);
 
   a_write_needs_request :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)

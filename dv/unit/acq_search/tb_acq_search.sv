@@ -6,6 +6,7 @@ module tb_acq_search;
   timeunit 1ns; timeprecision 1ps;
   import kg_pkg::*;
   import kg_acq_accum_pkg::*;
+  import kg_acq_dpi::*;
 
   parameter int FFT_MAX_POINTS = 16384;
 
@@ -13,6 +14,8 @@ module tb_acq_search;
   localparam int CACHE_WORDS = FFT_MAX_POINTS / 2;
   localparam int CYCLE_BUDGET = 4_000_000;
   localparam int POINTS_MAX = 16384;
+  localparam int REPLICA_EXPONENT = 12;
+  localparam int REPLICA_SCALE = 1 << REPLICA_EXPONENT;
 
   // ==========================================================================
   // Clock, reset and bookkeeping
@@ -64,6 +67,8 @@ module tb_acq_search;
   kg_if_acq_frame spectrum_in ();
   kg_if_acq_frame product_out ();
   kg_if_acq_frame build_in ();
+  kg_if_acq_frame build_frames ();
+  kg_if_acq_frame forward_out ();
   kg_if_acq_frame inverse_out ();
   kg_if_acq_frame replica_out ();
   kg_if_codemem codemem ();
@@ -167,7 +172,7 @@ module tb_acq_search;
       .clear        (clear),
       .start        (build_start),
       .slot_base    (slot_base),
-      .spectrum     (build_in),
+      .spectrum     (build_frames),
       .write_enable (build_write_enable),
       .write_address(build_write_address),
       .write_data   (build_write_data),
@@ -271,6 +276,31 @@ module tb_acq_search;
       .replica  (replica_out),
       .codemem  (codemem)
   );
+
+  // Forward transform, fed by the replica in a code build
+  logic forward_idle;
+  logic code_chain = 1'b0;
+
+  kg_acq_fft_forward #(
+      .FFT_MAX_POINTS(FFT_MAX_POINTS)
+  ) u_forward (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in   (replica_out),
+      .out  (forward_out),
+      .idle (forward_idle)
+  );
+
+  assign build_frames.valid     = code_chain ? forward_out.valid : build_in.valid;
+  assign build_frames.first     = code_chain ? forward_out.first : build_in.first;
+  assign build_frames.last      = code_chain ? forward_out.last : build_in.last;
+  assign build_frames.train     = code_chain ? forward_out.train : build_in.train;
+  assign build_frames.size_log2 = code_chain ? forward_out.size_log2 : build_in.size_log2;
+  assign build_frames.tag       = code_chain ? forward_out.tag : build_in.tag;
+  assign build_frames.exponent  = code_chain ? forward_out.exponent : build_in.exponent;
+  assign build_frames.saturated = code_chain ? forward_out.saturated : build_in.saturated;
+  assign build_frames.sample    = code_chain ? forward_out.sample : build_in.sample;
 
   // ==========================================================================
   // Frame drivers
@@ -755,8 +785,9 @@ module tb_acq_search;
       end
       @(negedge clk);
     end
-    exponent_c = exponent_1 + ((bit_length(largest) > 7) ? bit_length(largest) - 7 : 0);
-    shift = exponent_c - exponent_2;
+    exponent_c = exponent_1 + ((bit_length(largest) > 7) ? bit_length(largest) - 7 : 0) -
+        REPLICA_EXPONENT;
+    shift = exponent_c + REPLICA_EXPONENT - exponent_2;
     // Second frame, stored
     for (int t = 0; t < points / 2; t++) begin
       build_in.valid     = 1'b1;
@@ -825,14 +856,14 @@ module tb_acq_search;
 
   task automatic build_test();
     build_case(10, 2, 20000, 14, 12, 0);  // shift > 0
-    build_case(10, 3, 100, 5, 5, 1);  // shift 0, small spectrum
-    build_case(11, 1, 30000, 3, 16, 0);  // shift < 0
-    build_case(10, 0, 0, 7, 2, 0);  // empty first frame
-    build_case(10, 5, 1000, 2, 40, 0);  // large left shift
+    build_case(10, 3, 100, 13, 13, 1);  // shift 0, small spectrum
+    build_case(11, 1, 30000, 12, 25, 0);  // shift < 0
+    build_case(10, 0, 0, 12, 2, 0);  // empty first frame
+    build_case(10, 5, 1000, 12, 50, 0);  // large left shift
     build_case(10, 6, 32767, 20, 0, 0);  // shift past the data width
     for (int round = 0; round < 3; round++) begin
       build_case(random_range(10, 11), random_range(0, 15), random_range(1, 32767), random_range(
-                 0, 20), random_range(0, 30), 1'($urandom_range(0, 1)));
+                 12, 30), random_range(0, 30), 1'($urandom_range(0, 1)));
     end
   endtask
 
@@ -1191,10 +1222,74 @@ module tb_acq_search;
   } replica_pair_t;
 
   int            replica_pairs = 0;
-  replica_pair_t replica_expected  [$];
+  replica_pair_t replica_expected  [             $];
 
+  // Code spectrum from the model's forward transform and the store rule
+  int            code_in_i         [KGA_POINTS_MAX];
+  int            code_in_q         [KGA_POINTS_MAX];
+  int            code_out_i        [KGA_POINTS_MAX];
+  int            code_out_q        [KGA_POINTS_MAX];
+
+  function automatic void code_spectrum(input int size_log2, ref int code[][2],
+                                        output int exponent_c, output bit saturated);
+    int points;
+    int shifts[8];
+    int saturated_1;
+    int saturated_2;
+    int exponent_1;
+    int exponent_2;
+    int largest;
+    int stored;
+    int shift;
+    points = 1 << size_log2;
+    foreach (code_in_q[n]) code_in_q[n] = 0;
+    kgm_acq_fft_clear(0);
+    exponent_1 = kgm_acq_fft(0, size_log2, 1, 0, code_in_i, code_in_q, code_out_i, code_out_q,
+                             saturated_1, shifts);
+    largest = 0;
+    for (int k = 0; k < points; k++) begin
+      int magnitude_i;
+      int magnitude_q;
+      magnitude_i = (code_out_i[k] < 0) ? -code_out_i[k] : code_out_i[k];
+      magnitude_q = (code_out_q[k] < 0) ? -code_out_q[k] : code_out_q[k];
+      if (magnitude_i > largest) largest = magnitude_i;
+      if (magnitude_q > largest) largest = magnitude_q;
+    end
+    stored = exponent_1 + ((bit_length(largest) > 7) ? bit_length(largest) - 7 : 0);
+
+    exponent_2 = kgm_acq_fft(0, size_log2, 0, 0, code_in_i, code_in_q, code_out_i, code_out_q,
+                             saturated_2, shifts);
+    shift = stored - exponent_2;
+    code = new[points];
+    for (int k = 0; k < points; k++) begin
+      for (int part = 0; part < 2; part++) begin
+        longint value;
+        value = (part == 0) ? code_out_i[k] : code_out_q[k];
+        if (shift > 0) value = (value + (longint'(1) << (shift - 1))) >>> shift;
+        else value = value <<< (-shift);
+        code[k][part] = clamp127(value);
+      end
+    end
+    exponent_c = stored - REPLICA_EXPONENT;
+    saturated  = (saturated_1 != 0) || (saturated_2 != 0);
+  endfunction
+
+  function automatic int reverse_bits(input int value, input int width);
+    int result;
+    result = 0;
+    for (int position = 0; position < width; position++) begin
+      if (value[position]) result |= 1 << (width - 1 - position);
+    end
+    return result;
+  endfunction
+
+  // With build set, the replica also runs through the forward transform into
+  // the spectrum build of slot, and the slot is compared with the model.
+  // LFSR codes are then a Gold code of 1,023 chips from two 10-stage
+  // registers, so the spectrum is that of a real ranging code.
   task automatic replica_case(input bit memory, input int modulation, input int size_log2,
-                              input int length, input int periods);
+                              input int length, input int periods, input bit build = 0,
+                              input int slot = 0);
     int            points;
     int            chips     [];
     logic   [13:0] register1;
@@ -1214,6 +1309,14 @@ module tb_acq_search;
     output2   = 14'($urandom());
     init1     = 14'($urandom());
     init2     = 14'($urandom());
+    if (build && !memory) begin
+      feedback1 = 14'h0204;
+      output1   = 14'h0200;
+      feedback2 = 14'h03A6;
+      output2   = 14'h0022;
+      init1     = 14'h03FF;
+      init2     = 14'h03FF;
+    end
     base      = int'($urandom_range(0, (1 << 19) - 1));
     span      = longint'(length) * periods;
     chips     = new[length];
@@ -1262,17 +1365,87 @@ module tb_acq_search;
           sc1 = (fraction < (longint'(1) << 31)) ? 1 : -1;
           sc6 = (((12 * fraction) >> 32) % 2 == 0) ? 1 : -1;
           shape = (modulation == 0) ? 1 : (modulation == 1) ? sc1 : 3 * sc1 - sc6;
-          expect_pair.value[lane] = chips[chip] ? -shape : shape;
+          expect_pair.value[lane] = (chips[chip] ? -shape : shape) * REPLICA_SCALE;
+          code_in_i[n+lane] = expect_pair.value[lane];
         end
         expect_pair.train = (frame == 0);
         replica_expected.push_back(expect_pair);
       end
     end
+
+    // A frame of a new size may enter the transform only while it is idle
+    if (build) cache_begin(slot, size_log2);
+    while (!forward_idle) @(posedge clk);
+    @(negedge clk);
+    code_chain    = build;
     replica_start = 1'b1;
+    build_start   = build;
     @(negedge clk);
     replica_start = 1'b0;
+    build_start   = 1'b0;
     while (replica_expected.size() != 0) @(posedge clk);
     while (replica_busy) @(posedge clk);
+    if (build) code_build_check(slot, size_log2);
+    code_chain = 1'b0;
+  endtask
+
+  task automatic code_build_check(input int slot, input int size_log2);
+    int          points;
+    int          code          [][2];
+    int          exponent_c;
+    bit          saturated;
+    int          largest;
+    int          nonzero;
+    logic [63:0] expected_word;
+    points = 1 << size_log2;
+    code_spectrum(size_log2, code, exponent_c, saturated);
+    wait (build_done === 1'b1);
+    checks++;
+    if (build_done_exponent !== 8'(exponent_c))
+      fail($sformatf("code build: exponent %0d, expected %0d", build_done_exponent, exponent_c));
+    if (build_saturated !== saturated) fail("code build: saturation flag");
+    @(negedge clk);
+    ref_slot_valid[slot]    = 1;
+    ref_slot_size[slot]     = size_log2;
+    ref_slot_exponent[slot] = exponent_c;
+    cache_query(slot, size_log2);
+
+    // Word w holds cycles 2w and 2w + 1 of the bit-reversed output
+    largest = 0;
+    nonzero = 0;
+    for (int word = 0; word < points / 4; word++) begin
+      @(negedge clk);
+      tb_read_enable  = 1'b1;
+      tb_read_address = WORD_ADDR_W'((slot << size_log2) / 4 + word);
+      @(negedge clk);
+      tb_read_enable = 1'b0;
+      for (int point = 0; point < 4; point++) begin
+        int k;
+        k = reverse_bits(2 * word + point / 2, size_log2 - 1) + (point % 2) * (points / 2);
+        expected_word[16*point+:16] = {8'(code[k][1]), 8'(code[k][0])};
+        for (int part = 0; part < 2; part++) begin
+          int magnitude;
+          magnitude = (code[k][part] < 0) ? -code[k][part] : code[k][part];
+          if (magnitude > largest) largest = magnitude;
+          if (magnitude != 0) nonzero++;
+        end
+      end
+      checks++;
+      if (cache_read_data !== expected_word)
+        fail($sformatf(
+             "code build: slot %0d word %0d is %h, expected %h",
+             slot,
+             word,
+             cache_read_data,
+             expected_word
+             ));
+      ref_cache[(slot<<size_log2)/4+word] = expected_word;
+    end
+    checks++;
+    if (nonzero == 0) fail($sformatf("code build: the spectrum of slot %0d is zero", slot));
+    $display(
+        "tb_acq_search: code build of %0d points, slot exponent %0d, largest %0d, %0d of %0d components nonzero",
+        points, exponent_c, largest, nonzero, 2 * points);
   endtask
 
   always @(posedge clk) begin
@@ -1327,6 +1500,20 @@ module tb_acq_search;
     end
   endtask
 
+  task automatic code_test();
+    int size_log2_max;
+    size_log2_max = $clog2(FFT_MAX_POINTS);
+    foreach (codemem_words[word])
+      codemem_words[word] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    replica_case(0, 0, 11, 1023, 1, 1, 1);
+    replica_case(0, 0, size_log2_max, 1023, 1, 1, 0);
+    replica_case(1, 2, size_log2_max, (1 << size_log2_max) / 4 - 4, 1, 1, 1);
+    replica_case(1, 1, 12, 2046, 1, 1, 1);
+    replica_case(0, 1, 11, 1023, 1, 1, 3);
+    replica_case(1, 2, 10, 100, 5, 1, 6);
+    replica_case(1, 0, size_log2_max, (1 << size_log2_max) / 2, 1, 1, 0);
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -1375,6 +1562,7 @@ module tb_acq_search;
       "accum":    accum_test();
       "abort":    abort_test();
       "replica":  replica_test();
+      "code":     code_test();
       default:    fail($sformatf("unknown mode %s", mode));
     endcase
 

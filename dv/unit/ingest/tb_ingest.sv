@@ -990,6 +990,16 @@ module tb_ingest;
     adc_rst_n = 1'b1;
   endtask
 
+  // Driven from the clock edge, as a reset synchronized to the ADC clock
+  // would be, so a one-edge reset is released at the edge that takes it
+  task automatic adc_reset_on_edge(input int edges);
+    @(posedge adc_clk);
+    disturb_time = $time;
+    adc_rst_n <= 1'b0;
+    repeat (edges) @(posedge adc_clk);
+    adc_rst_n <= 1'b1;
+  endtask
+
   task automatic set_enable(input bit value);
     @(negedge core_clk);
     cfg.sample_enable = value;
@@ -1295,6 +1305,29 @@ module tb_ingest;
     adc_edges(200);
   endtask
 
+  task automatic run_edge_reset();
+    adc_range(ADC_NOMINAL_PS, ADC_NOMINAL_PS);
+    adc_edges(300);
+
+    // One-edge ADC reset shortly after a restart that a longer one caused
+    repeat (8) begin
+      adc_reset_on_edge($urandom_range(12, 4));
+      wait (timebase.restart);
+      adc_edges($urandom_range(40, 0));
+      adc_reset_on_edge(1);
+      expect_streaming("one-edge ADC reset after a restart", 60);
+    end
+
+    // The same about 30 us after the restart
+    repeat (2) begin
+      adc_reset_on_edge(8);
+      wait (timebase.restart);
+      adc_edges($urandom_range(2600, 2400));
+      adc_reset_on_edge(1);
+      expect_streaming("one-edge ADC reset 30 us after a restart", 60);
+    end
+  endtask
+
   task automatic run_clock_stop();
     adc_range(ADC_NOMINAL_PS - 1200, ADC_NOMINAL_PS + 1200);
     @(negedge core_clk);
@@ -1476,6 +1509,7 @@ module tb_ingest;
       "ratios": run_ratios();
       "resets": run_resets();
       "short_reset": run_short_reset();
+      "edge_reset": run_edge_reset();
       "clock_stop": run_clock_stop();
       "enable": run_enable();
       "agc": run_agc();
@@ -1485,6 +1519,7 @@ module tb_ingest;
         run_stream();
         run_resets();
         run_short_reset();
+        run_edge_reset();
         run_clock_stop();
         run_enable();
         run_agc();
