@@ -36,7 +36,7 @@ module tb_loop_model;
     int phase;
     real error;
     real exact;
-    int octant;
+    logic [2:0] octant;
 
     if (x == 0 && y == 0) begin
       phase = kgl_cordic_vector(x, y, magnitude);
@@ -49,7 +49,7 @@ module tb_loop_model;
     error = error - $floor(error + 0.5);
     if (error < 0.0) error = -error;
 
-    octant = octant_of(x, y);
+    octant = 3'(octant_of(x, y));
     octant_count[octant]++;
     if (error > octant_worst[octant]) octant_worst[octant] = error;
     if (error > worst) begin

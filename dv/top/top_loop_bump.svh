@@ -20,7 +20,7 @@ endfunction
 task automatic test_loop_bump();
   int side = ($urandom_range(1) == 1) ? 1 : -1;
   channel_words_t words;
-  loop_design_t gains;
+  loop_gains_t gains;
   int channel_list[$] = '{0, 1};
   longint unsigned start;
   int sat;

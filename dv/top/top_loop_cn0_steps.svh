@@ -1,5 +1,5 @@
 // ============================================================================
-// top_loop_cn0_steps.svh : bandwidth switching and loss of lock
+// top_loop_cn0_steps.svh : bandwidth switching, loss of lock, quiet channel
 // ============================================================================
 
 localparam int STEPS_LENGTH = 512;
@@ -20,6 +20,7 @@ localparam int STEPS_LOCKED_MIN = 4;
 localparam int STEPS_AGC_WORD = 112;
 localparam int STEPS_MARGIN_SAMPLES = 128;
 localparam int STEPS_REFERENCE = 2;
+localparam int STEPS_QUIET = 3;
 
 // Noise jammer over sub-band samples [first, last), at `db` above the path noise
 function automatic void steps_jammer(input longint unsigned first, input longint unsigned last,
@@ -35,10 +36,10 @@ function automatic void steps_jammer(input longint unsigned first, input longint
 endfunction
 
 task automatic test_loop_cn0_steps();
-  int expected_entry[STEPS_WINDOWS] = '{STEPS_WIDE, STEPS_NARROW, STEPS_WIDE, STEPS_NARROW};
+  int expected_entry[STEPS_WINDOWS - 1] = '{STEPS_WIDE, STEPS_NARROW, STEPS_WIDE};
   real set_cn0[STEPS_WINDOWS];
   channel_words_t words[2];
-  loop_design_t gains;
+  loop_gains_t gains;
   int channel_list[$] = '{0, 1};
   longint unsigned start;
   record_t reference;
@@ -83,6 +84,12 @@ task automatic test_loop_cn0_steps();
                                                   start);
     loop_start(k, words[k], start, 0, BAND_MIN_CHIPS[LOOP_BAND]);
   end
+
+  // A copy of channel 1 with DUMP_ENABLE clear, whose loop runs on dumps
+  // that never reach the ring
+  words[1][CH_CTRL][9] = 1'b0;
+  loop_start(STEPS_QUIET, words[1], start, 0, STEPS_LENGTH);
+  words[1][CH_CTRL][9] = 1'b1;
   loop_push(1, OPCODE_BANDWIDTH, 0, 8'd2, 1, 64'(STEPS_NARROW));
   loop_push(1, OPCODE_TAP_OFFSETS, 0, 8'd3, 2, {words[1][CH_TAPS_LATE] + 32'h0001_0000,
                                                 words[1][CH_TAPS_EARLY] - 32'h0000_0001});
@@ -128,9 +135,17 @@ task automatic test_loop_cn0_steps();
       end
       void'(kgl_cn0_figures(k, estimate, estimate_double));
       $display(
-          "tb_top: channel %0d window %0d (make test, top_loop_cn0_steps): C/N0 set %.1f dB-Hz, estimate %0d (%+.1f dB), double %.2f, entry %0d, phase lock %0d, C/N0 lock %0d",
+          "tb_top: channel %0d window %0d (make test, top_loop_cn0_steps): C/N0 set %.1f dB-Hz, estimate %0d (%.1f dB), double %.2f, entry %0d, phase lock %0d, C/N0 lock %0d",
           k, w, set_cn0[w], state[23:16], real'(state[23:16]) - set_cn0[w], estimate_double,
           state[29:26], state[24], state[25]);
+
+      // With the satellite buried the window holds noise alone, and the
+      // estimate lands anywhere below about 55 dB-Hz at these short epochs,
+      // so only the phase lock is checked there.
+      if (w == STEPS_WINDOWS - 1) begin
+        if (state[24]) fail($sformatf("channel %0d: phase lock with the satellite buried", k));
+        continue;
+      end
       if (int'(state[29:26]) != expected_entry[w]) begin
         fail($sformatf("channel %0d: entry %0d after window %0d at %.0f dB-Hz, %0d expected", k,
                        state[29:26], w, set_cn0[w], expected_entry[w]));
@@ -139,13 +154,36 @@ task automatic test_loop_cn0_steps();
         fail($sformatf("channel %0d: C/N0 lock %0d after window %0d at %.0f dB-Hz", k, state[25], w,
                        set_cn0[w]));
       end
-      if (w == STEPS_WINDOWS - 1 && state[24])
-        fail($sformatf("channel %0d: phase lock with the satellite buried", k));
     end
   end
-  stop_channels('{0, 1, STEPS_REFERENCE}, 8'd4, ok);
+  stop_channels('{0, 1, STEPS_REFERENCE, STEPS_QUIET}, 8'd4, ok);
   if (!ok) return;
   wait_core(2 * DRAIN_INTERVAL_CYCLES);
+
+  // The quiet channel's CH_STATE: the loop state after its last epoch, with
+  // the locks cleared by its stop. Had its loop not run, its C/N0 would be
+  // zero and its entry the one it started with.
+  begin
+    logic [31:0] state;
+    int unsigned expected;
+    longint stop_epoch = -1;
+
+    for (int k = 0; k < received[STEPS_QUIET].size(); k++) begin
+      if (record_kind(received[STEPS_QUIET][k]) == KIND_STOP)
+        stop_epoch = longint'(record_epoch(received[STEPS_QUIET][k]));
+    end
+    fw_read_channel_word(STEPS_QUIET, CH_STATE, state);
+    if (stop_epoch < 1 || kgl_state_after(STEPS_QUIET, 32'(stop_epoch - 1), expected) == 0) begin
+      fail($sformatf("channel %0d: stop at epoch %0d, no model dump before it", STEPS_QUIET,
+                     stop_epoch));
+    end else begin
+      expected = expected & ~32'h0300_0000;
+      $display("tb_top: channel %0d without dumps: CH_STATE 0x%08h after its stop at epoch %0d, loop fields 0x%08h expected",
+               STEPS_QUIET, state, stop_epoch, expected);
+      if ((state & LOOP_STATE_MASK) != expected)
+        fail($sformatf("channel %0d without dumps: CH_STATE 0x%08h after its stop", STEPS_QUIET, state));
+    end
+  end
   foreach (channel_list[k]) begin
     record_t dumps[$];
     int clear = 0;

@@ -24,8 +24,6 @@ localparam int LOOP_TRACKING = 1;
 localparam int LOOP_TONG = 2;
 localparam int LOOP_BYPASS = 3;
 
-localparam int LOOP_FLAG_LOOP = 4;
-localparam int LOOP_FLAG_PHASE_LOCK = 5;
 localparam logic [31:0] LOOP_STATE_MASK = 32'h3FFF_0000;
 localparam int LOOP_STATE_SLACK = 4;
 localparam int LOOP_SHOWN = 10;
@@ -46,7 +44,7 @@ typedef struct {
   int  down;
   int  up;
   int  cn0_lock;
-} loop_design_t;
+} loop_gains_t;
 
 // ============================================================================
 // Ring monitor
@@ -64,7 +62,6 @@ loop_burst_t     loop_bursts              [$];
 logic [127:0]    loop_beats               [$];
 bit              loop_watch               [NUM_CHANNELS];
 longint          loop_written_epoch       [NUM_CHANNELS];
-int unsigned     loop_written             [NUM_CHANNELS];
 int unsigned     loop_stream_dumps = 0;
 int unsigned     loop_stream_mismatches = 0;
 longint          loop_delay_worst = 0;
@@ -77,7 +74,6 @@ function automatic void loop_monitor_clear();
   loop_beats.delete();
   foreach (loop_watch[channel]) begin
     loop_written_epoch[channel] = -1;
-    loop_written[channel] = 0;
   end
 endfunction
 
@@ -93,7 +89,6 @@ function automatic void loop_ring_record(input record_t r);
 
   loop_stream_dumps++;
   loop_written_epoch[channel] = longint'(record_epoch(r));
-  loop_written[channel]++;
   if (expected != int'(dump_flags(r).phase_lock)) begin
     loop_stream_mismatches++;
     if (loop_stream_mismatches <= LOOP_SHOWN) begin
@@ -173,7 +168,7 @@ endfunction
 // becomes a rate in 2^-48 cycle per sample through 2^32 / samples. K2 of
 // K1 squared settles fastest from a phase step with the update two epochs
 // late, and K3 is kept small.
-function automatic bw_entry_t loop_entry(input loop_design_t gains, input real samples);
+function automatic bw_entry_t loop_entry(input loop_gains_t gains, input real samples);
   real scale = 4294967296.0 / samples;
   bw_entry_t entry;
 
@@ -190,8 +185,8 @@ function automatic bw_entry_t loop_entry(input loop_design_t gains, input real s
   return entry;
 endfunction
 
-function automatic loop_design_t loop_plain_design(input real pll, input real fll, input real dll);
-  loop_design_t gains;
+function automatic loop_gains_t loop_plain_design(input real pll, input real fll, input real dll);
+  loop_gains_t gains;
 
   gains.pll = pll;
   gains.third_order = 1'b1;
@@ -306,7 +301,6 @@ task automatic loop_start(input int channel, input channel_words_t words,
 
   loop_watch[channel] = 1'b1;
   loop_written_epoch[channel] = -1;
-  loop_written[channel] = 0;
   foreach (words[word]) kgl_stream_config(channel, word, words[word]);
   fw_configure(channel, words);
   fw_start(channel, LOOP_BAND, start, epoch, 8'd1, min_chips, rate + (rate >> 4));
@@ -503,7 +497,7 @@ function automatic void loop_trace(input int channel, input int sat, input recor
     void'(kgl_dump_figures(channel, 32'(record_epoch(dumps[k])), mode, phase, dll, prompt, rates,
                            carrier_rate, code_rate, slew_valid, slew));
     true_hz = (sat >= 0) ? loop_true_hz(sat, dump_last_sample(dumps[k])) : 0.0;
-    $display("tb_top: trace channel %0d epoch %0d flags 0x%02h mode %0d phase %+.4f dll %0d prompt %0d early-late %+.3f rate %.2f Hz true %.2f Hz code %0d slew %0d",
+    $display("tb_top: trace channel %0d epoch %0d flags 0x%02h mode %0d phase %.4f dll %0d prompt %0d early-late %.3f rate %.2f Hz true %.2f Hz code %0d slew %0d",
              channel, record_epoch(dumps[k]), dump_flags(dumps[k]), mode, real'(phase) / 65536.0,
              dll, prompt, loop_early_late(dumps[k]), loop_rate_hz(carrier_rate), true_hz,
              code_rate, slew_valid ? slew : 0);
@@ -541,13 +535,11 @@ endfunction
 `include "top_loop_mid_group.svh"
 `include "top_loop_occupancy.svh"
 `include "top_loop_reset.svh"
-`include "top_loop_dump_disabled.svh"
 
 function automatic bit is_loop_test(input string name);
   case (name)
     "top_loop_pull_in", "top_loop_cn0_steps", "top_loop_bump", "top_loop_tong",
-    "top_stage_merge", "top_loop_mid_group", "top_loop_occupancy", "top_loop_reset",
-        "top_loop_dump_disabled":
+    "top_stage_merge", "top_loop_mid_group", "top_loop_occupancy", "top_loop_reset":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -562,7 +554,6 @@ task automatic run_loop_test(input string name);
     "top_stage_merge":    test_stage_merge();
     "top_loop_mid_group": test_loop_mid_group();
     "top_loop_occupancy": test_loop_occupancy();
-    "top_loop_dump_disabled": test_loop_dump_disabled();
     default:              test_loop_reset();
   endcase
 endtask

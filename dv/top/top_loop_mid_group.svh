@@ -14,7 +14,7 @@ localparam int GROUP_G1_DUMPS = 8;
 // on noise, so their rates wander and the epoch ends fall on every lane.
 task automatic test_loop_mid_group();
   channel_words_t words;
-  loop_design_t gains;
+  loop_gains_t gains;
   bw_entry_t entry;
   int channel_list[$];
   int lanes[GROUP_LANES];

@@ -16,7 +16,7 @@ localparam int BUSY_DELAY_BLOCKS = 3;
 // L5/E5a samples), so three blocks is the limit on its delay.
 task automatic test_loop_occupancy();
   channel_words_t words;
-  loop_design_t gains;
+  loop_gains_t gains;
   longint unsigned latest_start = 0;
   longint unsigned measured_from;
   longint unsigned busy;

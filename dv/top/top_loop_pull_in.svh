@@ -48,7 +48,7 @@ task automatic test_loop_pull_in();
   int entries[3] = '{PULL_ENTRY_PLL, PULL_ENTRY_FLL, PULL_ENTRY_PLL};
   channel_words_t words[3];
   int channel_list[$];
-  loop_design_t gains;
+  loop_gains_t gains;
   longint unsigned start;
   record_t reference;
   longint unsigned reference_start;
@@ -145,7 +145,7 @@ task automatic test_loop_pull_in();
     early_late = early_late / real'(PULL_TAIL);
     error = pull_frequency_error(k, sat, dumps, first, dumps.size());
     $display(
-        "tb_top: %s channel %0d from %+.0f Hz and %+.2f chip: locked from dump %0d, last %0d dumps: PHASE_LOCK %0d, mean |phase| %.4f cycle, frequency error %+.2f Hz, early-late %+.3f",
+        "tb_top: %s channel %0d from %.0f Hz and %.2f chip: locked from dump %0d, last %0d dumps: PHASE_LOCK %0d, mean |phase| %.4f cycle, frequency error %.2f Hz, early-late %.3f",
         names[k], k, hz[k], chips[k], lock_from, PULL_TAIL, locked, phase, error, early_late);
     if (early_late > PULL_EARLY_LATE_LIMIT || early_late < -PULL_EARLY_LATE_LIMIT)
       fail($sformatf("%s channel: early-late balance %.3f", names[k], early_late));
@@ -175,7 +175,7 @@ task automatic test_loop_pull_in();
     end else begin
       estimate = int'(cn0_read[23:16]);
       $display(
-          "tb_top: C/N0 (make test, top_loop_pull_in): CH_STATE %0d dB-Hz, same moments in double precision %.2f dB-Hz, signal set to %.1f dB-Hz, error %+.1f dB",
+          "tb_top: C/N0 (make test, top_loop_pull_in): CH_STATE %0d dB-Hz, same moments in double precision %.2f dB-Hz, signal set to %.1f dB-Hz, error %.1f dB",
           estimate, estimate_double, PULL_CN0_DBHZ, real'(estimate) - PULL_CN0_DBHZ);
     end
   end

@@ -54,7 +54,7 @@ endfunction
 
 task automatic test_stage_merge();
   channel_words_t words;
-  loop_design_t gains;
+  loop_gains_t gains;
   int channel_list[$] = '{0, 1, 2};
   merge_meeting_t meetings[$];
   int unsigned bypass_epoch[3];

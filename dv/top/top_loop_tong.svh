@@ -18,7 +18,7 @@ localparam real TONG_PHASE_LIMIT = 0.05;
 
 task automatic test_loop_tong();
   channel_words_t words;
-  loop_design_t gains;
+  loop_gains_t gains;
   int channel_list[$] = '{1};
   int calibration[$] = '{0};
   longint unsigned start;
