@@ -549,7 +549,8 @@ whose signals are listed in the following table.
      - Channels whose START is accepted and that are not idle again
    * - ``ahead``
      - scheduler
-     - Active channels, not held, whose next block is not complete yet
+     - Active channels, not held or halting, whose next block is not
+       complete yet
    * - ``band``
      - scheduler
      - Sub-band of each channel
@@ -568,7 +569,9 @@ holds the TIC sample. Because two TICs are at least 8,192 counts apart, no
 block holds two TIC samples, and one latch per dispatch is enough. A
 write-back is reported in the cycle after it is committed, which is no later
 than the cycle in which its channel can first show ``ahead``. An overrun
-write-back without a latch is left to the stop that follows it.
+write-back without a latch is left to the stop that follows it. A halting
+channel never shows ``ahead``, because it can stop inside the block it was
+last dispatched, and only its stop gives the sample at which it ended.
 
 5 Loop engine
 =============

@@ -187,7 +187,8 @@ engines and the top level, and their budgets were recomputed. Rows 15, 17, 19
 and 20 were also run in the simulator, on modified copies of the loop and
 acquisition unit testbenches and on a small testbench of the PPS link and its
 crossing, none of which are kept in the repository. The other rows were worked by hand and have not been
-run. Status reads open while the fault is still in the design.
+run. Status reads open while the fault is still in the design, and passing
+once the fix is in and its covering test passes.
 
 Each finding is a case that fails on the design as it stands. The findings
 are listed in the following table.
@@ -210,14 +211,17 @@ are listed in the following table.
        waits (the unit's own assertion ``a_result_not_lost`` fails twice),
        so 6 of the 8 bin records reach the ring.
      - Data corruption
-     - The stream does not start the first frame of bin b + 2 while the
-       result of bin b is held. That result leaves during the first pass of
-       bin b + 1, so one held result is enough, and a ring that keeps up
-       costs no cycle. Section 10.1 of the specification states the wait.
-     - None exists, because the engine testbench keeps the ring ready and
-       the top tests drain it. To be added: ``acq_engine_ring_full``, with
-       the ring held full over several bins.
-     - open
+     - The peak unit queues five bin results, and the stream does not
+       start the first frame of bin b + 6 until the result of bin b has
+       been taken. A bin finishes only during the first pass of the next, so
+       every result finds room. The accumulator stages move only with
+       input, so the tail of the last frame before a wait stays in them,
+       but it closes bin b + 4 at most, never bin b. With the ring ready,
+       ``acq_engine_throughput`` still takes 1,376,503 cycles. Section 10.1
+       of the specification states the wait.
+     - ``acq_engine_ring_full`` (8 one-block bins of 2,048 points, ring held
+       full for 6,000 cycles), ``acq_engine_throughput``
+     - passing
    * - 16
      - An epoch of M L = 512 chips at the largest code rate (2^31, 0.5 chip
        per sample), whose epochs start at block offset 1 with a fraction of
@@ -238,10 +242,11 @@ are listed in the following table.
        minimum with a nonzero start fraction. Every epoch then spans at
        least 1,024 samples at the largest code rate. The positioner, the C
        model and sections 4.7 and 4.9 change together.
-     - None exists, because ``top_channel_slew_wrap`` slews whole chips. To
-       be added: ``top_channel_slew_fraction``, the case above against the
-       C model.
-     - open
+     - ``sched_slew_fraction`` checks the positioner's rule against the
+       testbench's own model of sections 4.7 and 4.9. The top-level case
+       ``top_channel_slew_fraction`` against the C model is not written yet,
+       because the C model does not yet follow the new rule.
+     - passing in the unit
    * - 17
      - Records of one channel that follow each other in the dump stream. The
        loop intake holds the head record while its channel is locked, which
@@ -254,15 +259,16 @@ are listed in the following table.
        of a block period (98%), where 32 cycles a record would take 8,192
        (57%).
      - Target missed
-     - A channel is locked only after a record that closes a C/N0 window,
-       until the close is done. A record taken 32 cycles after the one
-       before it reads the loop state 80 cycles after that record's intake,
-       which is after its write-back, so the intake spacing already orders
-       them.
-     - None exists, because ``loop_throughput`` sends four channels in turn
-       and never meets the lock. To be added: ``loop_same_channel``, with
-       records of one channel back to back.
-     - open
+     - A channel is locked only by a dump that closes a C/N0 window, from
+       its intake until the close is done. The intake keeps each channel's
+       window count, so the closing dump is known when it is taken. A
+       record taken 32 cycles after the one before it reads the loop state
+       80 cycles after that record's intake, which is after its write-back
+       at 76, so the intake spacing already orders them. After a closing
+       dump the channel still waits 126 cycles, which section 6.1 states.
+     - ``loop_same_channel`` (400 dumps of one channel, every gap 32 cycles
+       except after a window close)
+     - passing
    * - 18
      - A channel in tracking mode and a CARRIER_RATE command naming epoch x.
        The loop update for x, from the dump of x - 2, is overridden by the
@@ -294,9 +300,10 @@ are listed in the following table.
      - A build that has passed its settings checks still runs its slot
        check when it is stopped, and unless the check refuses it, the slots
        it overlaps are cleared as at a build start.
-     - None exists, because ``acq_engine_abort`` stops a build 5,000 cycles
-       in. To be added: ``acq_engine_abort_early``.
-     - open
+     - ``acq_engine_abort_early`` (builds stopped 1 to 6 cycles after
+       their start, by ABORT and by a restart, each followed by a search of
+       the slot)
+     - passing
    * - 20
      - A PPS_STEP written among settings writes about 40 core cycles apart
        (PPS_PERIOD, PPS_FRACTION, the step, PPS_WIDTH, PPS_CTRL and
@@ -307,12 +314,13 @@ are listed in the following table.
        a PPS_START written 32 counts ahead can be skipped, which section 11.6
        rules out. The arm case was not run.
      - Minor
-     - One transfer carries everything that waits (settings, start and the
-       summed step), so any write reaches the ADC side within two crossings,
-       12 ADC periods.
-     - None exists, because the PPS tests write a step on its own. To be
-       added: ``time_pps_step_behind_settings``.
-     - open
+     - One transfer carries everything that waits (disarm, settings, start
+       and the summed step), and it is loaded only when the crossing is
+       free, so any write reaches the ADC side within two crossings, 12 ADC
+       periods.
+     - ``time_pps_step_behind_settings`` (a step between settings writes
+       that keep a settings transfer waiting). The arm case is not run.
+     - passing
    * - 21
      - A channel in Tong mode on an epoch of 512 chips (L = 512, M = 1) with
        a step of 256 (one chip). Each dismissal slews by s = 1 at e + 2,

@@ -926,9 +926,10 @@ secondary length), its carrier phase comes from ``CH_START_CYCLES`` and
 ``CH_START_CARRIER_RATE``. The rates apply from ``n0`` to ``n0 + 1`` on. The
 first correlated sample is ``n0``, on any lane of any word. The first epoch can
 be short, and its dump carries the FIRST flag. If its remaining length
-``M L - (m L + j)`` chips is below the sub-band's minimum epoch length, it is
-lengthened by one epoch length as after a slew (section 4.9), so that no
-epoch shorter than the minimum is ever dumped.
+``M L - (m L + j)`` chips is below the sub-band's minimum epoch length, or
+equals it while ``CH_START_FRACTION`` is not zero, it is lengthened by one
+epoch length as after a slew (section 4.9), so that no epoch shorter than
+the minimum is ever dumped.
 
 A START is applied when it reaches the head of the channel's queue, and its
 status is written then. The sample ``n0`` can lie in the future (the channel
@@ -969,14 +970,18 @@ epoch, where ``m = 0``, ``j = 0`` and ``f`` is below the code rate. Let
   reduced modulo 2^32 and the code advances one chip in the usual way
   (section 4.4).
 
-Let ``R = M L - (s mod M L)``. If ``R`` is at least the sub-band's minimum
-epoch length, the epoch ends when ``m`` reaches ``M`` as usual. Otherwise the
-epoch is lengthened by one epoch length: ``m`` counts on to ``2M - 1`` and
-the epoch ends when ``m`` reaches ``2M``. The epoch number does not change.
+Let ``R = M L - (s mod M L)``. The epoch is lengthened by one epoch length
+when ``R`` is below the sub-band's minimum epoch length, or equals it while
+``s_f`` is not zero. It then ends when ``m`` reaches ``2M``, with ``m``
+counting on to ``2M - 1``. Otherwise it ends when ``m`` reaches ``M`` as
+usual. The epoch number does not change. The fraction is included because
+its carry can start the epoch up to one chip late, which at the largest
+code rate would leave fewer than 1,024 samples.
 The dump of a slewed epoch carries the SLEW flag.
 
 A slew that names the start epoch applies at ``n0`` with ``s`` added to the
-start position ``m L + j`` instead of to zero.
+start position ``m L + j`` instead of to zero. In the rule above, a nonzero
+``CH_START_FRACTION`` then counts as a nonzero ``s_f``.
 
 Epoch boundaries therefore stay on the grid of the code sequence after slews
 in either direction. For example, a slew of -1 chip with ``M = 20`` gives
@@ -1236,7 +1241,12 @@ frequency-rate accumulator ``a`` and the bump-jump counters. Entering Tong
 mode loads the Tong counter with the initial count and clears the detected
 mark.
 
-The engine accepts one record every 32 core cycles.
+The engine accepts one record every 32 core cycles. Records of one channel
+are taken at the same rate, except after a dump that closes a C/N0 window
+(section 6.6). The close sets the bandwidth entry that the next dump of the
+channel uses, so that record waits until the close is done. It is taken 126
+cycles after the closing dump at the earliest (``loop_same_channel`` in
+``make test``).
 
 6.2 Channel loop state
 ----------------------
@@ -2679,8 +2689,9 @@ being snapshot samples ``kN`` to ``kN + N - 1``. Each snapshot byte is read
 as a sample with I in bits [3:0] and Q in bits [7:4], both two's complement,
 so a search needs a decimating capture, a ring capture or a snapshot from
 memory, not a direct raw capture. The engine streams frames of ``N``
-samples, two samples per cycle with no gap between frames, into the search
-path of sections 10.3 to 10.5, in the following order:
+samples, two samples per cycle with no gap between frames while the
+acquisition ring takes records, into the search path of sections 10.3 to
+10.5, in the following order:
 
 #. the training frame, which is block 0 under Doppler entry 0 and whose
    result is discarded,
@@ -2691,6 +2702,11 @@ When ``BIN_RECORDS`` is set, the bin record of entry ``d`` is written after
 its last block has been accumulated, so bin records are in list order, and
 the summary record follows the last of them. The search reads one snapshot
 word of eight samples every four cycles.
+
+The search path holds the results of up to five bins that the ring has not
+yet taken. The first frame of entry ``d + 6`` therefore waits until the bin
+result of entry ``d`` has been taken, whether or not ``BIN_RECORDS`` is set,
+so a ring that stays full holds the search and no bin result is lost.
 
 **Spectrum build.** A spectrum build streams two frames of ``N`` samples of
 the acquisition replica through the forward transform, the first to find
@@ -3062,17 +3078,23 @@ spans exactly ``M L`` chips, so the code phase of sample ``n`` is
 32-bit fraction is ``g = (n M L mod N) * 2^32 / N``. The replica value is
 the code value of chip ``j`` (section 4.3, secondary index 0) times 1 for
 BPSK, ``sc1`` for BOC(1,1) and ``3 sc1 - sc6`` for CBOC(6,1,1/11), with
-``sc1`` and ``sc6`` formed from ``g`` as for a pilot tap (section 4.5). The
-replica value is the I component of the transform input and Q is 0. ``M L``
-must not exceed ``N / 2``, and a build with a larger product, or with
-``MODULATION`` 3, is refused with status 4 as well.
+``sc1`` and ``sc6`` formed from ``g`` as for a pilot tap (section 4.5).
+Sample ``n`` enters the forward transform with I equal to 2^12 times its
+replica value, Q equal to 0 and frame exponent 0, so a component lies in
+-16,384 to +16,384. The scale keeps the replica from being rounded away by
+the shifts of the training frame, and because a stage pair of that frame
+shifts by 2 and grows a value by at most a factor of 4, no stage of it
+saturates. ``M L`` must not exceed ``N / 2``, and a build with a larger
+product, or with ``MODULATION`` 3, is refused with status 4 as well.
 
 **Spectrum build.** The replica is sent through the forward transform
 twice. The first frame, with exponent ``e_1``, gives the largest component
 magnitude ``A = max(|X_i|, |X_q|)`` over all points. With ``b`` the bit
 length of ``A`` (0 when ``A = 0``), the slot exponent is
-``e_c = e_1 + max(b - 7, 0)``. The second frame, with exponent ``e_2``, is
-stored with the shift ``q = e_c - e_2``:
+``e_c = e_1 + max(b - 7, 0) - 12``, in which the 12 removes the scale of the
+replica input. It is never negative, because a training frame leaves the
+forward transform with an exponent of at least 12. The second frame, with
+exponent ``e_2``, is stored with the shift ``q = e_c + 12 - e_2``:
 
 * ``C = clamp((X + 2^(q-1)) >> q)`` for ``q > 0``,
 * ``C = clamp(X * 2^(-q))`` for ``q <= 0``,
@@ -3289,7 +3311,10 @@ is then ready for the next job.
        phase, peak, second peak, noise floor and exponent are zero.
    * - Spectrum build
      - The two frames of the replica run out, and the slot holds no
-       spectrum afterwards.
+       spectrum afterwards. A build stopped before its slot check has ended
+       still runs the check. It ends SLOT_REFUSED when the check fails, and
+       otherwise clears the slots that it overlaps as a build start does
+       (section 10.4).
    * - Snapshot to memory
      - A snapshot record already offered to the ring is completed, and no
        later one is written. The record counts the samples sent, without

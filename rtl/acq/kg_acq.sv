@@ -45,6 +45,11 @@ module kg_acq
   localparam int CHECK_DELAY = 4;
   localparam int CHECK_W = $clog2(CHECK_DELAY + 1);
 
+  // Bin results queued in the peak unit. The search stream keeps at most one
+  // more bin than this open. The path holds about four one-block bins of
+  // 2,048 points, so a ring that keeps up does not hold the stream there.
+  localparam int RESULT_DEPTH = 5;
+
   // ==========================================================================
   // Jobs, capture, snapshot and records
   // ==========================================================================
@@ -55,6 +60,7 @@ module kg_acq
   logic            [31:0] doppler;
   logic                   search_start;
   logic                   build_start;
+  logic                   build_cancel;
   logic                   path_clear;
   logic                   path_idle;
   logic                   path_draining;
@@ -71,7 +77,8 @@ module kg_acq
   acq_bin_result_t        summary;
 
   kg_acq_control_path #(
-      .FFT_MAX_POINTS(FFT_MAX_POINTS)
+      .FFT_MAX_POINTS(FFT_MAX_POINTS),
+      .RESULT_DEPTH  (RESULT_DEPTH)
   ) u_control_path (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -100,6 +107,7 @@ module kg_acq
       .doppler            (doppler),
       .search_start       (search_start),
       .build_start        (build_start),
+      .build_cancel       (build_cancel),
       .path_clear         (path_clear),
       .path_idle          (path_idle),
       .path_draining      (path_draining),
@@ -146,7 +154,7 @@ module kg_acq
       .slot_ready    (slot_ready),
       .slot_exponent (slot_exponent),
       .slot_base     (slot_base),
-      .build_begin   (build_start),
+      .build_begin   (build_start || build_cancel),
       .build_end     (build_done && !path_draining),
       .build_exponent(build_exponent),
       .read_enable   (cache_read_enable),
@@ -354,7 +362,9 @@ module kg_acq
       .busy        (accum_busy)
   );
 
-  kg_acq_peak u_peak (
+  kg_acq_peak #(
+      .RESULT_DEPTH(RESULT_DEPTH)
+  ) u_peak (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (path_clear),

@@ -44,6 +44,7 @@ module kg_acq_control
     // Search path
     output logic search_start,
     output logic build_start,
+    output logic build_cancel,
     output logic stream_stop,
     output logic path_draining,
     output logic path_clear,
@@ -207,7 +208,7 @@ module kg_acq_control
               state_q        <= STATE_FINAL;
               final_status_q <= ACQ_STATUS_BAD_SETTING;
               final_values_q <= 1'b0;
-            end else if (stopping) begin
+            end else if (stopping && job_q.job != ACQ_JOB_SPECTRUM) begin
               state_q        <= STATE_FINAL;
               final_status_q <= stopping_status;
               final_values_q <= 1'b0;
@@ -378,19 +379,25 @@ module kg_acq_control
 
   logic go;
 
-  assign go            = check_ready_q && state_q == STATE_CHECK && !bad_q && !stopping;
+  assign go = check_ready_q && state_q == STATE_CHECK && !bad_q && !stopping;
 
   assign capture_start = go && job_q.job == ACQ_JOB_CAPTURE;
-  assign out_start     = go && job_q.job == ACQ_JOB_SNAPSHOT_OUT;
-  assign slot_check    = go && search_like;
-  assign capture_stop  = state_q == STATE_CAPTURE && stopping;
-  assign out_stop      = state_q == STATE_OUT && stopping;
+  assign out_start = go && job_q.job == ACQ_JOB_SNAPSHOT_OUT;
+  assign capture_stop = state_q == STATE_CAPTURE && stopping;
+  assign out_stop = state_q == STATE_OUT && stopping;
+
+  // A stopped build still runs its slot check, so that the slots it overlaps
+  // are cleared as a started build would clear them.
+  assign slot_check = check_ready_q && state_q == STATE_CHECK && !bad_q && search_like &&
+      (!stopping || job_q.job == ACQ_JOB_SPECTRUM);
 
   logic slot_pass;
 
   assign slot_pass = state_q == STATE_SLOT && slot_check_done && !slot_refused && !stopping;
   assign search_start = slot_pass && job_q.job == ACQ_JOB_SEARCH;
   assign build_start = slot_pass && job_q.job == ACQ_JOB_SPECTRUM;
+  assign build_cancel = state_q == STATE_SLOT && slot_check_done && !slot_refused && stopping &&
+      job_q.job == ACQ_JOB_SPECTRUM;
   assign stream_stop = state_q == STATE_SEARCH && stopping;
   assign path_draining = state_q == STATE_DRAIN;
   assign path_clear = state_q == STATE_DRAIN && drain_count_q == DRAIN_W'(DRAIN_CYCLES);

@@ -6,7 +6,8 @@ module kg_acq_control_path
   import kg_pkg::*;
   import kg_acq_accum_pkg::*;
 #(
-    parameter int FFT_MAX_POINTS = DEFAULT_FFT_POINTS
+    parameter int FFT_MAX_POINTS = DEFAULT_FFT_POINTS,
+    parameter int RESULT_DEPTH   = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,7 @@ module kg_acq_control_path
     output logic                  [31:0] doppler,
     output logic                         search_start,
     output logic                         build_start,
+    output logic                         build_cancel,
     output logic                         path_clear,
     input  logic                         path_idle,
     output logic                         path_draining,
@@ -119,6 +121,7 @@ module kg_acq_control_path
       .load_taken         (load_taken),
       .search_start       (search_start),
       .build_start        (build_start),
+      .build_cancel       (build_cancel),
       .stream_stop        (stream_stop),
       .path_draining      (path_draining),
       .path_clear         (path_clear),
@@ -251,6 +254,31 @@ module kg_acq_control_path
   // ==========================================================================
 
   logic stream_done;
+  logic bin_hold;
+  logic bin_start;
+
+  // Bins open in the search path
+  // A bin finishes only during the first pass of the next, so with at most
+  // RESULT_DEPTH + 1 bins started and not taken every finished result has a
+  // place in the peak unit's queue. The accumulator moves only with input, so
+  // the last frame before a wait stays in it. That frame closes the bin before
+  // it, never the oldest open bin that the wait is for, so the wait ends.
+  localparam int OPEN_W = $clog2(RESULT_DEPTH + 2);
+  localparam logic [OPEN_W-1:0] OPEN_BINS_MAX = OPEN_W'(RESULT_DEPTH + 1);
+
+  logic [OPEN_W-1:0] bins_open_q;
+  logic              bin_taken;
+
+  assign bin_taken = bin_valid && bin_ready;
+  assign bin_hold  = bins_open_q >= OPEN_BINS_MAX;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || search_start) begin
+      bins_open_q <= '0;
+    end else begin
+      bins_open_q <= bins_open_q + OPEN_W'(bin_start) - OPEN_W'(bin_taken);
+    end
+  end
 
   kg_acq_control_stream #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
@@ -265,6 +293,8 @@ module kg_acq_control_path
       .doppler_list(doppler_list),
       .done        (stream_done),
       .idle        (stream_idle),
+      .bin_hold    (bin_hold),
+      .bin_start   (bin_start),
       .read_valid  (stream_read_valid),
       .read_ready  (job_ready),
       .read_word   (stream_read_word),

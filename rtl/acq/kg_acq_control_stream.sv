@@ -22,6 +22,10 @@ module kg_acq_control_stream
     output logic                              done,
     output logic                              idle,
 
+    // Bin credit
+    input  logic bin_hold,
+    output logic bin_start,
+
     // Snapshot reads
     output logic                   read_valid,
     input  logic                   read_ready,
@@ -66,10 +70,14 @@ module kg_acq_control_stream
   logic                    accept;
   logic                    frame_end;
 
-  assign read_valid = reading_q;
-  assign read_word  = address_q;
-  assign accept     = read_valid && read_ready;
-  assign frame_end  = word_q == word_last_q;
+  logic                    bin_first_word;
+
+  assign bin_first_word = !training_q && block_q == '0 && word_q == '0;
+  assign read_valid     = reading_q && !(bin_first_word && bin_hold);
+  assign read_word      = address_q;
+  assign accept         = read_valid && read_ready;
+  assign frame_end      = word_q == word_last_q;
+  assign bin_start      = accept && bin_first_word;
 
   // A stop ends the stream after the frame being read, because the units
   // downstream take whole frames only.

@@ -5,7 +5,9 @@
 module kg_acq_peak
   import kg_pkg::*;
   import kg_acq_accum_pkg::*;
-(
+#(
+    parameter int RESULT_DEPTH = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -325,7 +327,6 @@ module kg_acq_peak
 
   acq_bin_result_t result;
   acq_bin_result_t result_q;
-  logic            result_held_q;
   logic            result_final_q;
 
   always_comb begin
@@ -340,24 +341,38 @@ module kg_acq_peak
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      result_held_q <= 1'b0;
-    end else if (finish_step_q[2]) begin
-      result_held_q <= 1'b1;
-    end else if (bin_ready) begin
-      result_held_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (finish_step_q[2]) begin
       result_q       <= result;
       result_final_q <= closing_final_q;
     end
   end
 
-  assign bin_valid  = result_held_q;
-  assign bin_result = result_q;
+  // Result queue
+  // The search stream limits the bins in flight, so a finished result always
+  // finds room here.
+  logic                                  results_rst_n;
+  // Only the checker reads the room, and the count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  result_room;
+  logic [$clog2(RESULT_DEPTH + 1) - 1:0] results_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign results_rst_n = rst_n && !clear;
+
+  kg_fifo #(
+      .WIDTH($bits(acq_bin_result_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_results (
+      .clk     (clk),
+      .rst_n   (results_rst_n),
+      .wr_valid(finish_step_q[2]),
+      .wr_ready(result_room),
+      .wr_data (result),
+      .rd_valid(bin_valid),
+      .rd_ready(bin_ready),
+      .rd_data (bin_result),
+      .count   (results_count)
+  );
 
   // ==========================================================================
   // Best bin
@@ -427,7 +442,7 @@ module kg_acq_peak
         any_saturated_q <= any_saturated_q || result_q.saturated;
         summary_due_q   <= result_final_q;
       end
-      if (summary_due_q && !result_held_q) begin
+      if (summary_due_q && !bin_valid) begin
         summary_due_q  <= 1'b0;
         summary_held_q <= 1'b1;
       end else if (summary_ready) begin

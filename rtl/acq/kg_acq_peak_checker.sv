@@ -15,15 +15,16 @@ module kg_acq_peak_checker (
     input logic delay_valid,
     input logic delay_first,
     input logic result_done,
+    input logic result_room,
     input logic bin_valid,
     input logic bin_ready,
     input logic summary_valid,
     input logic summary_ready
 );
 
-  // A result waits for the one before to be taken
+  // A finished result must find room in the queue
   a_result_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) result_done |-> !bin_valid || bin_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) result_done |-> result_room);
 
   a_bin_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bin_valid && !bin_ready |=> bin_valid);

@@ -31,6 +31,7 @@ bind kg_acq_peak kg_acq_peak_checker peak_checker (
     .delay_valid    (delay_valid_q[0]),
     .delay_first    (delay_q[0].first),
     .result_done    (finish_step_q[2]),
+    .result_room    (result_room),
     .bin_valid      (bin_valid),
     .bin_ready      (bin_ready),
     .summary_valid  (summary_valid),

@@ -14,7 +14,7 @@ interface kg_if_tic #(
 
   // Channel flags of the scheduler
   logic [NUM_CHANNELS-1:0]                active;        // START accepted, not idle
-  logic [NUM_CHANNELS-1:0]                ahead;         // active, not held, next block not complete
+  logic [NUM_CHANNELS-1:0]                ahead;         // active, not held or halting, next block not complete
   logic [NUM_CHANNELS-1:0][BAND_W-1:0]    band;
 
   // One committed write-back, other than an overrun without a latch. It is

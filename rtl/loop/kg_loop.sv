@@ -49,6 +49,33 @@ module kg_loop
       !lock_q[in_channel];
   assign accept = dumps.valid && dumps.ready;
 
+  // Window position at intake
+  // The dump count of each channel's C/N0 window is kept here as well as in
+  // the loop state, so that a dump that will close a window is known when it
+  // is taken. It mirrors the state: a START clears it and every dump counts,
+  // wrapping to zero at the close.
+  localparam int WINDOW_COUNT_W = $clog2(WINDOW_DUMPS);
+
+  logic     [NUM_CHANNELS-1:0][WINDOW_COUNT_W-1:0] window_dumps_q;
+  loop_op_e                                        in_op;
+  logic                                            in_closing;
+
+  assign in_op = record_op(
+      record_e'(dumps.data[3:0]), dumps.data[23:16], command_e'(dumps.data[27:24])
+  );
+  assign in_closing = (in_op == OP_DUMP) &&
+      (window_dumps_q[in_channel] == WINDOW_COUNT_W'(WINDOW_DUMPS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_dumps_q <= '0;
+    end else if (accept && in_op == OP_START) begin
+      window_dumps_q[in_channel] <= '0;
+    end else if (accept && in_op == OP_DUMP) begin
+      window_dumps_q[in_channel] <= window_dumps_q[in_channel] + 1'b1;
+    end
+  end
+
   // Records are taken at most once every 32 cycles, which keeps every
   // shared unit below to one record at a time.
   always_ff @(posedge clk) begin
@@ -403,9 +430,16 @@ module kg_loop
   // Channel status and locks
   // ==========================================================================
 
-  // A channel stays locked from the intake of its record until its state is
-  // written back, and through a window close, so that no record reads state
-  // that is still being worked out.
+  // Only a dump that closes a C/N0 window locks its channel, from its intake
+  // until the close is done, because the close changes the bandwidth entry
+  // that the next dump uses. Any other record needs no lock. The next record
+  // of the channel is taken at least ACCEPT_INTERVAL cycles later and reads
+  // the state READ_CYCLE cycles after its own intake, which is after this
+  // record's write-back.
+  if (ACCEPT_INTERVAL + READ_CYCLE <= DISC_LATENCY + FILTER_LATENCY - 1) begin : gen_order_check
+    $error("kg_loop: a record could read state before the write-back of the one before");
+  end
+
   logic [CH_W-1:0] close_index;
 
   assign close_index = CH_W'(close_channel);
@@ -415,14 +449,11 @@ module kg_loop
       lock_q   <= '0;
       status_q <= '0;
     end else begin
-      if (accept) begin
+      if (accept && in_closing) begin
         lock_q[in_channel] <= 1'b1;
       end
       if (filter_done) begin
         status_q[wb_channel] <= wb_status;
-        if (!wb_close) begin
-          lock_q[wb_channel] <= 1'b0;
-        end
       end
       if (close_done) begin
         status_q[close_index].cn0       <= close_cn0;

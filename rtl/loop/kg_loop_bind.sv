@@ -26,5 +26,6 @@ bind kg_loop kg_loop_checker #(
     .job_valid_q  (job_valid_q),
     .filter_done  (filter_done),
     .close_start  (filter_done && wb_close),
+    .close_locked (lock_q[wb_channel]),
     .close_done   (close_done)
 );

@@ -33,6 +33,7 @@ module kg_loop_checker
     input logic                            job_valid_q,
     input logic                            filter_done,
     input logic                            close_start,
+    input logic                            close_locked,
     input logic                            close_done
 );
 
@@ -123,6 +124,14 @@ module kg_loop_checker
   else $error("kg_loop_checker: filter results out of step");
   assert property (close_spacing)
   else $error("kg_loop_checker: two window closes within 32 cycles");
+
+  // The window count kept at intake must have foreseen every close
+  property close_foreseen;
+    @(posedge clk) disable iff (!rst_n) close_start |-> close_locked;
+  endproperty
+
+  assert property (close_foreseen)
+  else $error("kg_loop_checker: window close on a channel that was not locked");
 
   // ==========================================================================
   // One stage write per tracking or Tong dump

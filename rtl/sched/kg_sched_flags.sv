@@ -106,7 +106,10 @@ module kg_sched_flags
           !outstanding_q[channel] && !slew_command_q[channel] && !slew_loop_q[channel] &&
           !loop_pending_q[channel] && !lag_q[channel][LAG_W-1];
       behind[channel] = ready[channel] && ($signed(lag_q[channel]) >= $signed(LAG_W'(LAG_BEHIND)));
-      ahead[channel] = active_q[channel] && !held_q[channel] && lag_q[channel][LAG_W-1];
+      // A halting channel is never ahead. Its lag already counts the block
+      // it stops in, so only its stop record can tell where it ended.
+      ahead[channel] = active_q[channel] && !held_q[channel] && !halting_q[channel] &&
+          lag_q[channel][LAG_W-1];
     end
   end
 

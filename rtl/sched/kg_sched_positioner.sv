@@ -356,12 +356,13 @@ module kg_sched_positioner
   // Result
   // ==========================================================================
 
-  logic lengthened;
+  logic                      lengthened;
+  logic signed [PRODUCT_W:0] min_left;
 
   // A nonzero fraction can carry a chip, so an epoch of exactly the minimum
   // is lengthened too when the position has one.
-  assign lengthened = (chips_left < $signed((PRODUCT_W + 1)'(min_chips_q))) ||
-      (chips_left == $signed((PRODUCT_W + 1)'(min_chips_q)) && fraction_q);
+  assign min_left = $signed((PRODUCT_W + 1)'(min_chips_q));
+  assign lengthened = (chips_left < min_left) || (chips_left == min_left && fraction_q);
 
   assign result_chip = chip_q;
   assign result_period = period_q;

@@ -29,13 +29,6 @@ package kg_time_pkg;
   localparam int PPS_MARGIN         = 16;
   localparam int FRACTION_W         = 32;
 
-  typedef enum logic [1:0] {
-    PPS_CONFIG = 2'd0,
-    PPS_ARM    = 2'd1,
-    PPS_STEP   = 2'd2,
-    PPS_DISARM = 2'd3
-  } pps_command_e;
-
   typedef struct packed {
     logic        enable;
     logic [31:0] period;
@@ -43,11 +36,15 @@ package kg_time_pkg;
     logic [31:0] width;
   } pps_settings_t;
 
-  localparam int PPS_PAYLOAD_W      = $bits(pps_settings_t);
-
+  // One transfer carries everything waiting, applied in field order
   typedef struct packed {
-    pps_command_e             kind;
-    logic [PPS_PAYLOAD_W-1:0] payload;  // settings, start count or step
+    logic               disarm;
+    logic               config_valid;
+    pps_settings_t      settings;
+    logic               arm;
+    logic [COUNT_W-1:0] start;
+    logic               step;
+    logic [31:0]        step_value;
   } pps_command_t;
 
   typedef struct packed {

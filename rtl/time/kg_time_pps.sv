@@ -45,13 +45,13 @@ module kg_time_pps
   logic          [COUNT_W-1:0] command_start;
   logic signed   [COUNT_W-1:0] command_step;
 
-  assign is_config        = command_valid && (command.kind == PPS_CONFIG);
-  assign is_arm           = command_valid && (command.kind == PPS_ARM);
-  assign is_step          = command_valid && (command.kind == PPS_STEP);
-  assign is_disarm        = command_valid && (command.kind == PPS_DISARM);
-  assign command_settings = command.payload;
-  assign command_start    = command.payload[COUNT_W-1:0];
-  assign command_step     = COUNT_W'($signed(command.payload[31:0]));
+  assign is_config        = command_valid && command.config_valid;
+  assign is_arm           = command_valid && command.arm;
+  assign is_step          = command_valid && command.step;
+  assign is_disarm        = command_valid && command.disarm;
+  assign command_settings = command.settings;
+  assign command_start    = command.start;
+  assign command_step     = COUNT_W'($signed(command.step_value));
 
   // ==========================================================================
   // Schedule
@@ -117,16 +117,18 @@ module kg_time_pps
     fraction_next = fraction_q;
     deferred_next = deferred_q;
 
-    if (is_disarm) begin
-      armed_next    = 1'b0;
-      settle_next   = 1'b0;
-      deferred_next = '0;
-    end else if (is_arm) begin
+    // A transfer applies its disarm, arm and step in that order, so an arm
+    // outranks a disarm and a step moves the schedule that the arm sets.
+    if (is_arm) begin
       armed_next    = 1'b1;
-      whole_next    = command_start;
+      whole_next    = command_start + (is_step ? command_step : '0);
       fraction_next = '0;
       deferred_next = '0;
       recheck       = 1'b1;
+    end else if (is_disarm) begin
+      armed_next    = 1'b0;
+      settle_next   = 1'b0;
+      deferred_next = '0;
     end else if (at_edge) begin
       whole_next    = advanced_whole;
       fraction_next = fraction_sum[FRACTION_W-1:0];

@@ -43,36 +43,22 @@ module kg_time_pps_link
 
   assign settings_due = !sent_valid_q || (settings != sent_q) || config_wanted;
 
-  // ==========================================================================
-  // Choice, disarm first, then settings, arm and step
-  // ==========================================================================
-
-  pps_command_e kind;
-  logic         waiting;
-
-  always_comb begin
-    if (disarm_q) begin
-      kind = PPS_DISARM;
-    end else if (settings_due) begin
-      kind = PPS_CONFIG;
-    end else if (arm_q) begin
-      kind = PPS_ARM;
-    end else begin
-      kind = PPS_STEP;
-    end
-  end
+  logic waiting;
 
   assign waiting = disarm_q || settings_due || arm_q || step_q;
 
   // ==========================================================================
-  // Offer, held until the crossing takes it
+  // Offer, loaded when the crossing is free
   // ==========================================================================
+
+  // An offer loaded while the crossing is busy would go out stale and hold
+  // back later writes by a whole crossing, so it waits for the crossing.
 
   logic         offer_q;
   pps_command_t offer_data_q;
   logic         load;
 
-  assign load       = waiting && (!offer_q || send_ready);
+  assign load       = waiting && !offer_q && send_ready;
   assign send_valid = offer_q;
   assign send_data  = offer_data_q;
 
@@ -88,13 +74,13 @@ module kg_time_pps_link
 
   always_ff @(posedge clk) begin
     if (load) begin
-      offer_data_q.kind <= kind;
-      case (kind)
-        PPS_CONFIG: offer_data_q.payload <= settings;
-        PPS_ARM:    offer_data_q.payload <= PPS_PAYLOAD_W'(start_q);
-        PPS_STEP:   offer_data_q.payload <= PPS_PAYLOAD_W'(step_sum_q);
-        default:    offer_data_q.payload <= '0;
-      endcase
+      offer_data_q.disarm       <= disarm_q;
+      offer_data_q.config_valid <= settings_due;
+      offer_data_q.settings     <= settings;
+      offer_data_q.arm          <= arm_q;
+      offer_data_q.start        <= arm_q ? start_q : '0;
+      offer_data_q.step         <= step_q;
+      offer_data_q.step_value   <= step_sum_q;
     end
   end
 
@@ -110,10 +96,10 @@ module kg_time_pps_link
       step_q       <= 1'b0;
       step_sum_q   <= '0;
     end else begin
-      if (load && kind == PPS_DISARM) begin
+      if (load) begin
         disarm_q <= 1'b0;
       end
-      if (load && kind == PPS_CONFIG) begin
+      if (load && settings_due) begin
         sent_valid_q <= 1'b1;
       end
 
@@ -121,21 +107,21 @@ module kg_time_pps_link
       if (arm) begin
         arm_q  <= 1'b1;
         step_q <= 1'b0;
-      end else if (load && kind == PPS_ARM) begin
+      end else if (load) begin
         arm_q <= 1'b0;
       end
 
       if (step) begin
         step_q     <= 1'b1;
-        step_sum_q <= (load && kind == PPS_STEP) || !step_q ? step_value : step_sum_q + step_value;
-      end else if (load && kind == PPS_STEP) begin
+        step_sum_q <= load || !step_q ? step_value : step_sum_q + step_value;
+      end else if (load) begin
         step_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load && kind == PPS_CONFIG) begin
+    if (load && settings_due) begin
       sent_q <= settings;
     end
     if (arm) begin

@@ -171,10 +171,11 @@ module tb_acq_engine #(
     end
   end
 
-  record_t acq_queue[$];
+  record_t acq_queue         [$];
+  bit      sink_stall = 1'b0;
 
   always @(posedge clk) begin
-    acq_records.ready      <= rst_n;
+    acq_records.ready      <= rst_n && !sink_stall;
     snapshot_records.ready <= rst_n;
     if (rst_n && acq_records.valid && acq_records.ready) acq_queue.push_back(acq_records.data);
   end
@@ -206,6 +207,9 @@ module tb_acq_engine #(
       while (acq_queue.size() > 0 && !found) begin
         record_t item = acq_queue.pop_front();
         if (item[3:0] == 4'h8) begin
+          if (item[39:32] !== 8'(bin_count)) begin
+            fail($sformatf("bin record %0d has Doppler index %0d", bin_count, item[39:32]));
+          end
           bin_count++;
         end else begin
           final_record = item;
@@ -218,6 +222,14 @@ module tb_acq_engine #(
       end
     end
     while (status.busy) @(posedge clk);
+  endtask
+
+  // Acquisition ring held full for a while
+  task automatic stall_sink(input int delay, input int length);
+    repeat (delay) @(posedge clk);
+    sink_stall = 1'b1;
+    repeat (length) @(posedge clk);
+    sink_stall = 1'b0;
   endtask
 
   // ==========================================================================
@@ -275,6 +287,46 @@ module tb_acq_engine #(
       cfg.cache_slot = 4'd1;
       cfg.doppler_bins = 6'd3;
       cfg.blocks = 4'd2;
+    end else if (test_name == "abort_early") begin
+      // Builds of a valid slot stopped within a few cycles of their start
+      // leave it without a spectrum, so a search of it is refused.
+      cfg.blocks = 4'd1;
+      cfg.doppler_bins = 6'd1;
+      cfg.bin_records = 1'b0;
+      for (int delay = 1; delay <= 6; delay++) begin
+        bit use_restart;
+        use_restart = (delay % 2) == 0;
+        run_job(2, final_record, bin_count);
+        if (final_record[23:16] > 8'd3) fail("rebuild of slot 1");
+        run_job(2, final_record, bin_count, delay, use_restart);
+        if (final_record[23:16] !== (use_restart ? 8'd1 : 8'd2)) begin
+          fail($sformatf(
+               "build stopped after %0d cycles ended with status %0d", delay, final_record[23:16]));
+        end
+        run_job(1, final_record, bin_count);
+        if (final_record[3:0] !== 4'h9 || final_record[23:16] !== 8'd4) begin
+          fail($sformatf(
+               "search after a build stopped after %0d cycles: kind %0h status %0d",
+               delay,
+               final_record[3:0],
+               final_record[23:16]
+               ));
+        end
+      end
+      run_job(2, final_record, bin_count);
+      if (final_record[23:16] > 8'd3) fail("rebuild of slot 1");
+      cfg.blocks = 4'd2;
+      cfg.doppler_bins = 6'd3;
+      cfg.bin_records = 1'b1;
+    end else if (test_name == "ring_full") begin
+      // One-block bins of 2,048 points, so a bin result comes every frame
+      cfg.size_log2  = 4'd11;
+      cfg.cache_slot = 4'd2;
+      run_job(2, final_record, bin_count);
+      if (final_record[23:16] > 8'd3) fail("2,048-point spectrum build");
+      cfg.blocks = 4'd1;
+      cfg.doppler_bins = 6'd8;
+      cfg.bin_records = 1'b1;
     end else begin
       cfg.blocks = 4'd4;
       cfg.doppler_bins = 6'd41;
@@ -282,16 +334,20 @@ module tb_acq_engine #(
     end
 
     // Search; its throughput counted by ACQ_CYCLES
-    run_job(1, final_record, bin_count);
+    fork
+      run_job(1, final_record, bin_count);
+      if (test_name == "ring_full") stall_sink(3000, 6000);
+    join
     if (final_record[3:0] !== 4'h9 || final_record[23:16] > 8'd3) begin
       fail($sformatf("search ended with kind %0h status %0d", final_record[3:0], final_record[23:16]
            ));
     end
     if (bin_count != cfg.doppler_bins) fail($sformatf("%0d bin records", bin_count));
-    rate = real'(int'(cfg.doppler_bins) * int'(cfg.blocks) * FFT_MAX_POINTS) / real'(status.cycles);
+    rate = real'(int'(cfg.doppler_bins) * int'(cfg.blocks) * (1 << cfg.size_log2)) /
+        real'(status.cycles);
     $display(
         "tb_acq_engine: %0d bins, %0d points, %0d blocks: ACQ_CYCLES %0d, %0.3f samples a cycle",
-        cfg.doppler_bins, FFT_MAX_POINTS, cfg.blocks, status.cycles, rate);
+        cfg.doppler_bins, 1 << cfg.size_log2, cfg.blocks, status.cycles, rate);
     if (test_name == "throughput" && rate < 1.8) begin
       fail($sformatf("search throughput %0.3f below the 1.8 target", rate));
     end

@@ -124,6 +124,7 @@ module tb_loop;
   int                                     switches = 0;
   longint                                 first_accept = -1;
   longint                                 last_accept = 0;
+  longint                                 accept_cycles     [$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -264,6 +265,7 @@ module tb_loop;
     accepted++;
     if (first_accept < 0) first_accept = cycle;
     last_accept = cycle;
+    accept_cycles.push_back(cycle);
     lref_record(offer_words, int'(offer_mode), out);
     if ((offer_words[0] & 15) == int'(REC_DUMP)) begin
       data[FLAG_BIT] = out[0][0];
@@ -868,6 +870,51 @@ module tb_loop;
     end
   endtask
 
+  // Dumps of one channel back to back. Every gap must be 32 cycles, except
+  // after the dump that closes a C/N0 window, whose close holds the channel.
+  task automatic run_same_channel();
+    localparam int WINDOW = 32;
+    localparam int INTERVAL = 32;
+    loop_cfg_t value;
+    int        dumps;
+    int        slow;
+    longint    close_gap;
+    random_table(4, 20);
+    live.push_back(5);
+    random_signal(5);
+    value = random_config();
+    start_channel(5, LOOP_TRACKING, value);
+    accept_cycles.delete();
+    dumps = 400;
+    for (int round = 0; round < dumps; round++) begin
+      send_dump(5, 0);
+    end
+    slow = 0;
+    close_gap = 0;
+    for (int index = 1; index < accept_cycles.size(); index++) begin
+      longint gap;
+      gap = accept_cycles[index] - accept_cycles[index-1];
+      if (index % WINDOW == 0) begin
+        if (gap > close_gap) close_gap = gap;
+      end else if (gap > INTERVAL) begin
+        slow++;
+      end
+    end
+    $display("tb_loop: %0d dumps of one channel in %0d cycles, one every %.2f cycles",
+             accept_cycles.size(), accept_cycles[$] - accept_cycles[0],
+             real'(accept_cycles[$] - accept_cycles[0]) / real'(accept_cycles.size() - 1));
+    $display("tb_loop: %0d gaps above %0d cycles, %0d cycles at most after a window close", slow,
+             INTERVAL, close_gap);
+    if (accept_cycles.size() != dumps) begin
+      $error("tb_loop: %0d dumps taken of %0d", accept_cycles.size(), dumps);
+      errors++;
+    end
+    if (slow != 0) begin
+      $error("tb_loop: %0d dumps of one channel taken more than 32 cycles apart", slow);
+      errors++;
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -888,6 +935,7 @@ module tb_loop;
       "tong":           run_tong();
       "bypass":         run_bypass();
       "throughput":     run_throughput();
+      "same_channel":   run_same_channel();
       default:          $fatal(1, "tb_loop: unknown test %s", test);
     endcase
 

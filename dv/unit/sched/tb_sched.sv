@@ -337,18 +337,22 @@ module tb_sched #(
     int period;
     int secondary;
     longint remaining;
+    bit lengthened;
 
     chip                 = words[W_START_CHIP][13:0];
     secondary            = words[W_START_CHIP][22:16];
     period               = words[W_START_CHIP][31:24];
     remaining            = longint'(word_periods(words) - period) * word_length(words) - chip;
 
+    // A start fraction can carry a chip, so exactly the minimum is too short
+    lengthened = remaining < min_chips(word_band(words)) ||
+        (remaining == min_chips(word_band(words)) && words[W_START_FRACTION] != 0);
+
     state                = '0;
     state.next_sample    = sample;
     state.epoch          = epoch;
     state.period         = 9'(period);
-    state.lengthened     = remaining < min_chips(word_band(words)) ||
-        (remaining == min_chips(word_band(words)) && words[W_START_FRACTION] != 0);
+    state.lengthened     = lengthened;
     state.chip           = 14'(chip);
     state.fraction       = words[W_START_FRACTION];
     state.pilot          = component_at(words, 0, chip - BACK_CHIPS, secondary);
@@ -507,6 +511,29 @@ module tb_sched #(
   assign tic.slot_count  = '0;
   assign tic.pending     = '0;
   assign tic_latches.ready = 1'b1;
+
+  // Ahead only while the next block is not complete. Block completions
+  // reach the flags a cycle or two late, so a short overlap is allowed.
+  localparam int AHEAD_SLACK = 4;
+
+  int ahead_stale[NUM_CHANNELS];
+
+  always @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (rst_n && !restart_pulse && tic.ahead[channel] &&
+          phase[channel] inside {CH_ACTIVE, CH_STOPPING} &&
+          (shadow[channel].next_sample >> BLOCK_SHIFT) <=
+          64'(ring_newest[word_band(words_q[channel])])) begin
+        ahead_stale[channel]++;
+        if (ahead_stale[channel] == AHEAD_SLACK) begin
+          fail($sformatf("ch %0d ahead with its next block %0d complete", channel,
+                         shadow[channel].next_sample >> BLOCK_SHIFT));
+        end
+      end else begin
+        ahead_stale[channel] = 0;
+      end
+    end
+  end
 
   // ==========================================================================
   // Window driver
@@ -1861,6 +1888,12 @@ module tb_sched #(
           end
         endcase
         words = random_config(2, length, periods, LOOP_OPEN);
+
+        // Starts with exactly the minimum left and a start fraction
+        if (slew_fraction_percent > 0 && channel % 8 < 2) begin
+          words[W_START_CHIP]     = words[W_START_CHIP] & 32'h00FF_0000;
+          words[W_START_FRACTION] = 32'h4000_0000;
+        end
         write_config(channel, words);
         start_channel(channel, 64'(64'h5000) << BLOCK_SHIFT, 32'd10);
       end
@@ -1878,6 +1911,62 @@ module tb_sched #(
     command_percent = 40;
     slew_percent = 20;
     boundary_percent = 30;
+    wait_idle(50000);
+  endtask
+
+  // First epochs one chip short of, exactly at and one chip past the
+  // minimum, each with a zero and a nonzero start fraction
+  task automatic test_start_minimum(input int blocks);
+    int target;
+    $display("tb_sched: start at the minimum epoch length");
+    engines_on = 1'b0;
+    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h5800));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (phase[channel] == CH_IDLE) begin
+        words_t words;
+        int band;
+        int length;
+        int periods;
+        int left;
+        int whole_periods;
+        logic [63:0] sample;
+
+        band = channel % BANDS;
+        case ($urandom_range(0, 2))
+          0: begin
+            length  = 1023;
+            periods = 1;
+          end
+          1: begin
+            length  = 4;
+            periods = 255;
+          end
+          default: begin
+            length  = $urandom_range(3, 700);
+            periods = (min_chips(band) + length) / length + $urandom_range(0, 2);
+          end
+        endcase
+        left = min_chips(band) + ((channel / (2 * BANDS)) % 3) - 1;
+        whole_periods = (left + length - 1) / length;
+
+        words = random_config(band, length, periods, LOOP_OPEN);
+        words[W_START_CHIP][13:0] = 14'(whole_periods * length - left);
+        words[W_START_CHIP][31:24] = 8'(periods - whole_periods);
+        words[W_START_FRACTION] = ((channel / BANDS) % 2 == 0) ? 32'h0 :
+            32'($urandom_range(1, 32'hFFFF_FFFF));
+        write_config(channel, words);
+        sample = (64'(ring_newest[band]) << BLOCK_SHIFT) + 64'($urandom_range(0, 1023));
+        start_channel(channel, sample, $urandom_range(0, 1000));
+      end
+    end
+
+    engines_on = 1'b1;
+    target = dispatches + blocks;
+    while (dispatches < target) begin
+      repeat (30) @(posedge clk);
+      advance_paced($urandom_range(0, 2));
+    end
+    engines_on = 1'b0;
     wait_idle(50000);
   endtask
 
@@ -2073,6 +2162,10 @@ module tb_sched #(
       reset_all();
       slew_fraction_percent = 50;
       test_slew(300);
+    end
+    if (test_name == "start_minimum") begin
+      reset_all();
+      test_start_minimum(1500);
     end
     if (test_name == "all" || test_name == "merge") begin
       reset_all();

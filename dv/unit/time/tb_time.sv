@@ -1446,6 +1446,55 @@ module tb_time;
     pps_disable();
   endtask
 
+  // A step written among settings writes. The step is written about 48 counts
+  // before the next edge and must move it. Settings writes just before and
+  // after it, and every 35 core cycles after that, keep a settings transfer
+  // always waiting, because a crossing takes longer. They go on until
+  // about 18 counts before the edge. The settings therefore also reach the ADC
+  // side before the edge, and a step that waits for them comes too late.
+  task automatic run_pps_step_behind_settings();
+    logic [63:0] start;
+    pps_settings(1'b1, 32'd400, 32'h1234_5678, 32'd5);
+    start = adc_count + 64'd300;
+    pps_arm(start);
+    repeat (2) wait_count_before(pps_edge_count() + 1);
+    for (int round = 0; round < 4; round++) begin
+      logic signed [31:0] step;
+      step = (round % 2 == 0) ? 32'sd5 : 32'sd3;
+      while (pps_edge_count() - adc_count > 50) @(posedge adc_clk);
+      @(posedge core_clk);
+      cfg.pps_period <= cfg.pps_period + 32'd2;
+      core_cycles(5);
+      cfg.pps_fraction <= cfg.pps_fraction + 32'h0101_0101;
+      core_cycles(5);
+      command.pps_step       <= 1'b1;
+      command.pps_step_value <= step;
+      @(posedge core_clk);
+      command.pps_step <= 1'b0;
+      pps_whole = pps_whole + 64'(step);
+      for (int write = 0; write < 7; write++) begin
+        core_cycles(write == 0 ? 4 : 35);
+        case (write % 3)
+          0: cfg.pps_width <= cfg.pps_width + 32'd1;
+          1: cfg.pps_fraction <= cfg.pps_fraction + 32'h0101_0101;
+          default: cfg.pps_period <= cfg.pps_period + 32'd2;
+        endcase
+      end
+      @(posedge core_clk);
+      pps_period_whole    = 64'(cfg.pps_period);
+      pps_period_fraction = cfg.pps_fraction;
+      pps_width           = longint'(cfg.pps_width);
+      if (pps_edge_count() - adc_count < 17 + 64'(step)) begin
+        fail($sformatf("writes of round %0d ran too close to the edge", round));
+      end
+      repeat (2) wait_count_before(pps_edge_count() + 1);
+    end
+    adc_cycles(8);
+    if (expected_edges.size() != 0)
+      fail($sformatf("%0d PPS records missing", expected_edges.size()));
+    pps_disable();
+  endtask
+
   // Clearing ENABLE stops the pulses and records while the schedule runs on
   task automatic pps_disable();
     pps_check = 1'b0;
@@ -1699,6 +1748,7 @@ module tb_time;
       "events": run_events();
       "event_burst": run_event_burst();
       "pps": run_pps();
+      "pps_step_behind_settings": run_pps_step_behind_settings();
       "tic_rounding": run_tic_rounding();
       "tic_pending": run_tic_pending();
       "tic_periodic": run_tic_periodic();
