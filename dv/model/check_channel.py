@@ -239,7 +239,9 @@ def reference(cfg, memory, samples, end_index, commands, channel, stop_at=None):
     carrier_rate = signed32(cfg["carrier_rate"] & MASK32)
     taps = list(cfg["taps"])
     base = 0
-    end = epoch_chips if epoch_chips - start_chips >= minimum else 2 * epoch_chips
+    left = epoch_chips - start_chips
+    lengthen = left < minimum or (left == minimum and cfg["fraction"] != 0)
+    end = 2 * epoch_chips if lengthen else epoch_chips
 
     n, epoch = cfg["n0"], cfg["e0"]
     start_command = dict(opcode=START, tag=cfg["tag"], epoch=epoch,
@@ -294,7 +296,8 @@ def reference(cfg, memory, samples, end_index, commands, channel, stop_at=None):
             slewed = (position >> 32) + (slew >> 8)
             base = epoch_chips * (slewed // epoch_chips)
             end = base + epoch_chips
-            if end - slewed < minimum:
+            fractional = (slew & 0xFF) != 0 or (epoch == cfg["e0"] and cfg["fraction"] != 0)
+            if end - slewed < minimum or (end - slewed == minimum and fractional):
                 end += epoch_chips
             position += slew << 24
 

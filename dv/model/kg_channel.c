@@ -840,7 +840,7 @@ static int phase_advance(const channel_t *ch, phase_t *phase)
     return ended;
 }
 
-static void apply_slew(const channel_t *ch, phase_t *phase, uint32_t value)
+static void apply_slew(const channel_t *ch, phase_t *phase, uint32_t value, int at_start)
 {
     int64_t slew = (int32_t)value;
     int64_t whole = floor_div(slew, 256);
@@ -850,13 +850,20 @@ static void apply_slew(const channel_t *ch, phase_t *phase, uint32_t value)
     int64_t target = (int64_t)phase->m * length + phase->j + whole;
     int64_t wraps = floor_div(phase->j + whole, length);
     int64_t grid = floor_mod(target, epoch_chips);
+    int64_t remaining;
+    int fractional;
     uint64_t fraction;
 
     phase->m = (int)(grid / length);
     phase->j = (int)(grid % length);
     phase->k_pilot = (int)floor_mod(phase->k_pilot + wraps, ch->pilot_secondary_length);
     phase->k_data = (int)floor_mod(phase->k_data + wraps, ch->data_secondary_length);
-    phase->lengthened = (epoch_chips - grid) < band_min_chips[ch->band];
+
+    /* A nonzero start fraction counts as a nonzero s_f at the start */
+    remaining = epoch_chips - grid;
+    fractional = part != 0 || (at_start && phase->fraction != 0);
+    phase->lengthened = remaining < band_min_chips[ch->band] ||
+                        (remaining == band_min_chips[ch->band] && fractional);
 
     fraction = (uint64_t)phase->fraction + ((uint64_t)part << 24);
     phase->fraction = (uint32_t)fraction;
@@ -1013,7 +1020,7 @@ static int apply_boundary(channel_t *ch)
         phase->taps[3] = offset16(taps_late >> 16);
     }
     if (have_slew) {
-        apply_slew(ch, phase, slew);
+        apply_slew(ch, phase, slew, (run->sums.flags & KGC_FLAG_FIRST) != 0);
         run->sums.flags |= KGC_FLAG_SLEW;
     }
     run->boundary = 0;
@@ -1144,6 +1151,7 @@ static void start_channel(channel_t *ch, const command_t *c)
     run_t *run = &ch->run;
     phase_t *phase = &run->phase;
     unsigned long long n0 = ((unsigned long long)c->high << 32) | c->low;
+    long remaining;
     int m;
     int j;
 
@@ -1196,8 +1204,9 @@ static void start_channel(channel_t *ch, const command_t *c)
     phase->carrier = ((uint64_t)w[WORD_START_CYCLES] << 32) | w[WORD_START_CARRIER];
     phase->code_rate = w[WORD_START_CODE_RATE];
     phase->carrier_rate = (int32_t)w[WORD_START_CARRIER_RATE];
-    phase->lengthened = (long)ch->length * ch->periods - ((long)m * ch->length + j) <
-                     band_min_chips[ch->band];
+    remaining = (long)ch->length * ch->periods - ((long)m * ch->length + j);
+    phase->lengthened = remaining < band_min_chips[ch->band] ||
+                        (remaining == band_min_chips[ch->band] && phase->fraction != 0);
     phase->taps[0] = offset16(w[WORD_TAPS_EARLY]);
     phase->taps[1] = offset16(w[WORD_TAPS_EARLY] >> 16);
     phase->taps[2] = offset16(w[WORD_TAPS_LATE]);
