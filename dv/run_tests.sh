@@ -30,6 +30,7 @@ if [ ! -f "$table" ]; then
   exit 2
 fi
 mkdir -p "$log_dir"
+log_dir=$(cd "$log_dir" && pwd)
 
 # ============================================================================
 # Table
@@ -76,18 +77,29 @@ fi
 # ============================================================================
 
 # Writes PASS, FAIL, TIMEOUT or BUILD-ERROR and the seconds to NAME.result.
-# A run that leaves no status file never reached simulation.
+# A run that leaves no status file never reached simulation. Each run starts
+# in a folder of its own, NAME.work, so that the simulator's work files stay
+# there. The folder links to the top-level entries of the tree, because the
+# file lists and C sources are named relative to the top.
 run_one() {
   local name=$1
   local log="$log_dir/$name.log"
   local status_file="$log_dir/$name.status"
   local result_file="$log_dir/$name.result"
+  local work="$log_dir/$name.work"
   local start=$SECONDS
   local command=("${sim_command[@]}")
   local extra=()
-  local flag module verdict exit_code
+  local entry flag module verdict exit_code
 
   rm -f "$status_file" "$result_file"
+  rm -rf "$work"
+  mkdir -p "$work"
+  for entry in "$root"/*; do
+    if [ "$entry" != "$root/build" ]; then
+      ln -s "$entry" "$work/$(basename "$entry")"
+    fi
+  done
   if [ ! -f "${row_list[$name]}" ]; then
     echo "missing file list: ${row_list[$name]}" >"$log"
     printf 'BUILD-ERROR\t0\n' >"$result_file"
@@ -132,7 +144,7 @@ run_one() {
     printf '%q ' "${command[@]}"
     printf '\n\n'
   } >"$log"
-  timeout --kill-after=10 "$timeout_s" "${command[@]}" >>"$log" 2>&1 </dev/null
+  (cd "$work" && exec timeout --kill-after=10 "$timeout_s" "${command[@]}") >>"$log" 2>&1 </dev/null
   exit_code=$?
 
   if [ $exit_code -eq 124 ] || [ $exit_code -eq 137 ]; then

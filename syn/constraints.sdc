@@ -13,10 +13,26 @@ set adc_period  12219
 create_clock -name core_clk -period $core_period [get_ports core_clk]
 create_clock -name adc_clk  -period $adc_period  [get_ports adc_clk]
 
+# ============================================================================
+# Clock domain crossings
+# ============================================================================
+
 # The two clocks come from unrelated sources. Every crossing goes through the
-# asynchronous FIFO, a two-flop synchronizer or the handshake wrapper, so no
-# path between them is timed.
-set_clock_groups -asynchronous -group {core_clk} -group {adc_clk}
+# asynchronous FIFO, a two-flop synchronizer or the handshake wrapper, so a
+# crossing path ends at a synchronizer input, at the FIFO read register or at
+# the handshake data register. These paths are bounded to one core period
+# without clock latency, in place of a clock group, which would leave them
+# unbounded. The bound keeps the skew across a Gray pointer below one cycle
+# of its faster side, and the handshake data settled before the synchronized
+# request is seen. Hold is not checked between the clocks.
+set cdc_max_delay $core_period
+
+set_max_delay -ignore_clock_latency $cdc_max_delay \
+  -from [get_clocks adc_clk] -to [get_clocks core_clk]
+set_max_delay -ignore_clock_latency $cdc_max_delay \
+  -from [get_clocks core_clk] -to [get_clocks adc_clk]
+set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
 
 # ============================================================================
 # Core domain ports

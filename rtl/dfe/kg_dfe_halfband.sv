@@ -33,21 +33,32 @@ module kg_dfe_halfband
   // Delay lines
   // ==========================================================================
 
-  logic signed [IN_W-1:0] line_i_q[HB_TAPS];
-  logic signed [IN_W-1:0] line_q_q[HB_TAPS];
+  // The lines take the clear one cycle late from a flop of their own, so the
+  // reset and restart nets carry only the control bits. An input in that
+  // cycle still enters behind zeros, and the lines are not read for an
+  // output before then. The flop is kept apart from its twins in the other
+  // stages by dont_touch.
+  logic signed [IN_W-1:0] line_i_q     [HB_TAPS];
+  logic signed [IN_W-1:0] line_q_q     [HB_TAPS];
+  (* dont_touch = "true" *)
+  logic                   line_clear_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int k = 0; k < HB_TAPS; k++) begin
-        line_i_q[k] <= '0;
-        line_q_q[k] <= '0;
-      end
-    end else if (in_valid) begin
+    line_clear_q <= !rst_n || clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
       line_i_q[0] <= in_i;
       line_q_q[0] <= in_q;
       for (int k = 1; k < HB_TAPS; k++) begin
-        line_i_q[k] <= line_i_q[k-1];
-        line_q_q[k] <= line_q_q[k-1];
+        line_i_q[k] <= line_clear_q ? '0 : line_i_q[k-1];
+        line_q_q[k] <= line_clear_q ? '0 : line_q_q[k-1];
+      end
+    end else if (line_clear_q) begin
+      for (int k = 0; k < HB_TAPS; k++) begin
+        line_i_q[k] <= '0;
+        line_q_q[k] <= '0;
       end
     end
   end

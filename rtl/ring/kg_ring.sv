@@ -246,32 +246,54 @@ module kg_ring #(
   logic [BANDS-1:0][BLOCK_INDEX_W-1:0] status_writing;
   logic [BANDS-1:0]                    status_complete;
 
+  // The block indices take the clear one cycle late from a flop of their
+  // own per band, so the reset and restart nets carry only the flags. No
+  // word is written in that cycle, and each index reads as zero while its
+  // flag is low, as it would after a clear.
   for (genvar band = 0; band < BANDS; band++) begin : gen_status
+    (* dont_touch = "true" *)
+    logic index_clear_q;
+
+    always_ff @(posedge clk) begin
+      index_clear_q <= !rst_n || restart;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n || restart) begin
         status_valid[band]         <= 1'b0;
-        status_newest[band]        <= '0;
         status_writing_valid[band] <= 1'b0;
-        status_writing[band]       <= '0;
         status_complete[band]      <= 1'b0;
       end else begin
         status_complete[band] <= band_write_closes[band];
         if (band_write[band]) begin
           status_writing_valid[band] <= 1'b1;
-          status_writing[band]       <= write_block;
         end
         if (band_write_closes[band]) begin
-          status_valid[band]  <= 1'b1;
+          status_valid[band] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (index_clear_q) begin
+        status_newest[band]  <= '0;
+        status_writing[band] <= '0;
+      end else begin
+        if (band_write[band]) begin
+          status_writing[band] <= write_block;
+        end
+        if (band_write_closes[band]) begin
           status_newest[band] <= write_block;
         end
       end
     end
+
+    assign status.newest[band]  = status_valid[band] ? status_newest[band] : '0;
+    assign status.writing[band] = status_writing_valid[band] ? status_writing[band] : '0;
   end
 
   assign status.valid         = status_valid;
-  assign status.newest        = status_newest;
   assign status.writing_valid = status_writing_valid;
-  assign status.writing       = status_writing;
   assign status.complete      = status_complete;
 
   // ==========================================================================
