@@ -63,6 +63,7 @@ set effort   [setting SYNTH_EFFORT medium]
 set params   [setting SYNTH_PARAMS " "]
 set libs     [setting SYNTH_LIBS]
 set dont_use [setting SYNTH_DONT_USE " "]
+set resets   [setting SYNTH_RESETS " "]
 
 file mkdir $out
 set_thread_count $threads
@@ -73,6 +74,12 @@ foreach lib $libs {
 }
 if {[llength $dont_use] > 0} {
   set_dont_use $dont_use
+}
+
+# Both resets are named, or synthesis takes the first one alone for the
+# reset and folds registers on that guess.
+if {[llength $resets] > 0} {
+  set_reset_inputs $resets
 }
 
 # Sources
@@ -99,5 +106,5 @@ report_estimate > $out/estimate.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 report_self_check > $out/self_check.rpt
-write_reference $out/reference.v
+write_reference -findings $out/reference.findings $out/reference.v
 puts "worst slack with ideal clocks and unbuffered nets (ps): [worst_slack]"

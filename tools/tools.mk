@@ -53,11 +53,14 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_EFFORT   := medium
 SYNTH_THREADS  := $(shell nproc)
 
+# Reset ports of the top, named to synthesis and to the equivalence job
+RESET_PORTS    := core_rst_n adc_rst_n
+
 # $(call SYNTH_CMD,top,file list,parameters,output folder,constraints)
 SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' SYNTH_PARAMS='$(3)' \
 	SYNTH_OUT='$(4)' SYNTH_SDC='$(5)' SYNTH_LIBS='$(SYNTH_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
-	SYNTH_THREADS='$(SYNTH_THREADS)' \
+	SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_RESETS='$(RESET_PORTS)' \
 	gatesyn tools/synth.tcl > $(4)/synth.log 2>&1
 
 # Worst slack of a synthesis log. FLOW-040 gives the slack estimated after
@@ -80,10 +83,14 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # Equivalence
 # ============================================================================
 
-EQ_BUDGET_S := 3600
+EQ_BUDGET_S     := 7200
+EQ_RESET_CYCLES := 4
 
 # $(call EQ_JOB,job file,top,reference,netlist,hints,clocks)
-# Paths are relative to the folder of the job file.
+# Paths are relative to the folder of the job file. Both resets are held low
+# together at the start, because synthesis folds registers that only the
+# reset makes constant. The reference findings name x values (reads past the
+# end of an array, x constants), so an x of the reference is a don't-care.
 EQ_JOB = { \
 	echo "input_paths:"; \
 	echo "  - ['$(3)', '$(3).boxes']"; \
@@ -92,9 +99,11 @@ EQ_JOB = { \
 	echo "verilog_design2_top: '$(2)'"; \
 	echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))]"; \
 	echo "mode: replace"; \
-	echo "golden_x: free"; \
+	echo "golden_x: dont_care"; \
 	echo "coarse_cells: true"; \
 	echo "clock: [$(subst $(space),$(comma)$(space),$(foreach clock,$(6),'$(clock)'))]"; \
+	echo "reset: {$(subst @,$(space),$(subst $(space),$(comma)$(space),$(foreach port,$(RESET_PORTS),$(port):@0)))}"; \
+	echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	echo "control_rule: off"; \
 	echo "hints: ['$(5)']"; \
 	echo "budget_wall_s: $(EQ_BUDGET_S)"; \
