@@ -121,10 +121,13 @@ that produced it.
   no margin, and the netlist as written misses by 2,493 ps on the inverse
   transform's delay-RAM read address (fan-out 34, unbuffered). The address
   register is to be replicated per RAM group, as was done for the
-  scheduler. `make pnr` was not completed on this tree: the first layout
-  stopped in detailed routing with a 2 um macro halo, and the second, with
-  the platform's 10 um halo, had not finished at this landing, so neither
-  the layout's slack nor its equivalence is known.
+  scheduler. `make pnr` fails on this tree: the layout build with the
+  acquisition engine stopped in detailed routing with a 2 um macro halo,
+  and with the platform's 10 um halo it finished routing with 4,052 DRC
+  violations (mostly corner spacing on M4 beside the power straps), so its
+  slack was not extracted and its equivalence was not checked. The
+  equivalence job now names both resets, as the tool's diagnosis asked,
+  but no proof of equality has been reached on this tree.
 - `top_acq_resets` is a known failure. Its acquisition records match the
   model, but one- and two-cycle core resets trip the DMA checker's
   `a_pointer_step` and `a_pointer_after_okay`, whose pointer flop is not
