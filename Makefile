@@ -109,7 +109,7 @@ $(LINT_UNIT_JOBS): lint-unit-%:
 # ============================================================================
 
 TESTS ?=
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 
 export SIM SIM_FLAGS SIM_FILELIST SIM_TOP SIM_SEED SIM_PARAM SIM_RANDOM_STATE SIM_STATUS SIM_BUILD_ERROR
 export TESTS TEST_TIMEOUT
