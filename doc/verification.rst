@@ -402,10 +402,10 @@ no logic can rely on initial values. Every testbench has a cycle watchdog
 that fails the run. The runner stops a run after 600 s of wall-clock time
 and reports TIMEOUT, and reports a run that does not compile as
 BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays in the
-table and does not fail ``make test``. Three rows are marked so today
-(``acq_model_detection``, ``top_acq_resets`` and
-``top_time_tic_stop_pending``). ``top_channel_deadline`` and
-``top_overrun_seed7``, marked so before, are now expected to pass.
+table and does not fail ``make test``. One row is marked so today
+(``top_acq_resets``). ``top_channel_deadline``, ``top_overrun_seed7``,
+``acq_model_detection``, ``top_time_tic_stop_pending`` and
+``top_notch_pulsed``, marked so before, are now expected to pass.
 
 1.7 Mutants
 -----------
@@ -757,8 +757,8 @@ planned, which do not exist yet.
    * - 10
      - Search throughput and detection
      - ``acq_engine_throughput*``, ``top_acq_throughput``,
-       ``acq_model_detection`` (known failure)
-     - ``top_acq_match``
+       ``acq_model_detection``, ``top_acq_search_*``
+     -
    * - 11.1
      - TIC generation, spacing, periodic TICs and refusal
      - ``time_tic_rounding``, ``time_tic_periodic``, ``time_all_*``,
@@ -851,7 +851,7 @@ table with their tests.
    * - A START near a TIC, a channel that starts after a TIC sample, a
        pending channel that stops before latching
      - ``time_tic_pending``, ``top_time_tic_late_start``,
-       ``top_time_tic_stop_pending`` (known failure)
+       ``top_time_tic_stop_pending``
      -
    * - A ``PPS_STEP`` less than 16 counts before an edge, event and PPS
        FIFOs full
@@ -1247,23 +1247,19 @@ that row has measured it, from the row's log.
        within one bin, scored on the bit-exact model. The RTL matches the
        model on ten cases, and misses are printed.
      - ``make test``, rows ``acq_model_detection`` (model) and
-       ``top_acq_match`` (planned)
-     - Not yet measured. ``acq_model_detection`` is a known failure: its
-       last run ended at the 600 s limit after 67 of the 200 cases, each
-       printed as a miss with a peak of zero. ``top_acq_match`` does not
-       exist yet.
+       ``top_acq_search_l1``, ``top_acq_search_g1``,
+       ``top_acq_search_l1_fft4096`` (design against the model)
+     - Measured: 200 of 200 found, with N = 4,096 (four samples a chip),
+       four blocks and 21 bins of 500 Hz. The design matched the model on
+       every record of twelve searches.
 
 5 Not covered yet
 =================
 
 The following is not covered by any test today.
 
-* The detection target and the ten-case match of the design against the
-  model (section 4).
-* The occupancy target with acquisition running (section 4).
-* ``acq_model_detection``, ``top_acq_resets`` and
-  ``top_time_tic_stop_pending`` are known failures.
-* Mutant ``m035`` survives its test, and both waivers are used.
+* ``top_acq_resets`` is a known failure.
+* Both waivers of the mutant table are used.
 * The tests named as planned in section 2, among them the wait of a channel
   on an incomplete block, a push of a failing command to a full queue at the
   top, a ring that firmware keeps disabled, and a write of ``ENABLE`` to an
