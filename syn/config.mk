@@ -43,7 +43,4 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
-# The acquisition memories are narrow and many. A halo of 2 um left the
-# channels between them too narrow for their pins beside the straps, and
-# detailed routing did not close, so they keep the platform's 10 um.
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 2 2
