@@ -101,8 +101,11 @@ that produced it.
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`, `top_notch_*`) |
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
-| Core clock slack, default build with every unit, by the layout estimate (slow corner) | 0 ps or more at 575 MHz | 0 ps (763,111 cells), on a path of the loop's C/N0 estimator | `make synth` (tree before the CORDIC change) |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -2,493 ps, on an unbuffered read address of fan-out 34 to the inverse transform's delay RAMs | `make synth` (same run) |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | -9 ps (765,989 cells; -130 ps with ideal clocks), on the scheduler's pick pointer to its held flags | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -2,505 ps, on an unbuffered read address of fan-out 35 to the inverse transform's delay RAMs | `make synth` (same run) |
+| Sample-path reset and restart clears, netlist as written | 0 ps or more | +426 ps or more | `make synth` (same run) |
+| Layout build after global routing, setup and hold (slow and fast corner) | 0 ps or more | +130.2 ps setup, +29.2 ps hold | `make pnr` |
+| Layout build, router DRC violations | 0 | 2,306 left when detailed routing stopped, with unrouted nets | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick) | every proof passes | every proof passes on this tree | `make formal` (outside CI) |
 
 ## Known issues
@@ -117,17 +120,23 @@ that produced it.
   record order, accumulator banks, dump queue, event FIFO) are not in the
   tree yet, and formal stays out of CI with coverage until both fit its
   time budget.
-- `make synth` of the whole top meets 575 MHz by the layout estimate with
-  no margin, and the netlist as written misses by 2,493 ps on the inverse
-  transform's delay-RAM read address (fan-out 34, unbuffered). The address
-  register is to be replicated per RAM group, as was done for the
-  scheduler. `make pnr` fails on this tree: the layout build with the
-  acquisition engine stopped in detailed routing with a 2 um macro halo,
-  and with the platform's 10 um halo it finished routing with 4,052 DRC
-  violations (mostly corner spacing on M4 beside the power straps), so its
-  slack was not extracted and its equivalence was not checked. The
-  equivalence job now names both resets, as the tool's diagnosis asked,
-  but no proof of equality has been reached on this tree.
+- `make synth` of the whole top misses 575 MHz by 9 ps by the layout
+  estimate with clock trees, on the scheduler's pick pointer to its held
+  flags, and the netlist as written misses by 2,505 ps on the inverse
+  transform's delay-RAM read address (fan-out 35, unbuffered). Other
+  netlist-as-written misses: the scheduler's configuration RAM address
+  -858 ps (replicated per macro group, still short), engine -264, loop
+  -210, time -192, notch -101. The failing paths are to be pipelined or
+  replicated in the RTL.
+- `make pnr` fails on this tree. The layout build with the acquisition
+  engine met setup and hold after global routing, but detailed routing
+  stopped with 2,306 violations and unrouted nets, at the pin edges of the
+  acquisition's 128 x 64 register-file macros beside the power straps (the
+  platform's 10 um halo gave 4,052). The routed netlist's equivalence was
+  therefore not checked. The equivalence job now names both resets, as the
+  tool's diagnosis asked, but runs on the synthesized netlist ended
+  inconclusive or ran out of memory, so no proof of equality exists for
+  this tree.
 - `top_acq_resets` is a known failure. Its acquisition records match the
   model, but one- and two-cycle core resets trip the DMA checker's
   `a_pointer_step` and `a_pointer_after_okay`, whose pointer flop is not
