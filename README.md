@@ -197,5 +197,12 @@ that produced it.
 - Two waivers of the mutant table are used (m006, m015), argued from the
   code and not proved by an equivalence tool. Row m005 faults a checker
   line, because it was drawn before the draw left checkers out.
+- The duplicate-block report finds testbench code that repeats RTL, among
+  others the scheduler testbench's merge reference beside
+  `kg_sched_merge.sv` and the acquisition control testbench beside
+  `kg_acq.sv`. Where a reference repeats the design it is not independent,
+  and those checks are weaker than they look.
+- The TIC latch record of the engine is still assembled from bit ranges,
+  not from the package's record struct.
 - `kg_cmdq.sv` holds 601 and `kg_regs.sv` 613 lines of logic, at the house
   limit of about 600.
