@@ -94,20 +94,24 @@ module kg_dma_checker
   // Handshakes
   // ==========================================================================
 
+  // rst_n is in the antecedents because disable iff sees its current value,
+  // already high at the last edge of a one-cycle reset, where the sampled
+  // valid still comes from before the reset.
+
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst}
   ))
   else $error("kg_dma_checker: AW dropped or changed before awready");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else $error("kg_dma_checker: W dropped or changed before wready");
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst}
   ))
   else $error("kg_dma_checker: AR dropped or changed before arready");
@@ -282,11 +286,19 @@ module kg_dma_checker
     assign okay = mine_b && (bresp == RESP_OKAY || bresp == RESP_EXOKAY);
     assign okay_offset = offset_q[head_q];
 
-    // Past values are kept in flops so every simulator samples them alike
+    // Past values are kept in flops so every simulator samples them alike.
+    // They are reset as the write pointer is, or the first pointer after a
+    // one-cycle reset would be compared with the one before it.
     always_ff @(posedge clk) begin
-      okay_q        <= {okay_q[0], okay};
-      okay_offset_q <= {okay_offset_q[0], okay_offset};
-      pointer_q     <= ring_status[ring].write_pointer;
+      if (!rst_n) begin
+        okay_q        <= '0;
+        okay_offset_q <= '0;
+        pointer_q     <= '0;
+      end else begin
+        okay_q        <= {okay_q[0], okay};
+        okay_offset_q <= {okay_offset_q[0], okay_offset};
+        pointer_q     <= ring_status[ring].write_pointer;
+      end
     end
 
     assign moved = ring_status[ring].write_pointer != pointer_q;

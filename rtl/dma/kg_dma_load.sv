@@ -109,6 +109,10 @@ module kg_dma_load
   assign finished    = busy_q && (outstanding_q == '0) && !r_out_valid && !plan_valid_q
       && ((request_left_q == '0) || stopped_q);
 
+  // Words left after the planned burst, taken with the plan so that the
+  // issue only selects it
+  logic [WORDS_W-1:0] request_after_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q         <= 1'b0;
@@ -136,7 +140,7 @@ module kg_dma_load
 
       if (issue) begin
         plan_valid_q   <= 1'b0;
-        request_left_q <= request_left_q - WORDS_W'(plan_beats_q);
+        request_left_q <= request_after_q;
       end else begin
         plan_valid_q <= busy_q && !stopped_q && (request_left_q != '0);
       end
@@ -183,7 +187,8 @@ module kg_dma_load
       end
     end
     if (!plan_valid_q) begin
-      plan_beats_q <= plan_beats;
+      plan_beats_q    <= plan_beats;
+      request_after_q <= request_left_q - WORDS_W'(plan_beats);
     end
   end
 

@@ -75,6 +75,7 @@ module kg_dma_ring
   pointer_t                     issue_next;
   pointer_t                     write_next;
   logic                         full;
+  logic                         landed_full;
 
   // A size above 2^24 acts as 2^24. A size below one record leaves the ring
   // full for good, so nothing is written.
@@ -89,6 +90,10 @@ module kg_dma_ring
   assign issue_next   = issue_next_q & mask_q;
   assign write_next   = write_next_q & mask_q;
   assign full         = ((alloc_next ^ read_aligned) & mask_q) == '0;
+
+  // In the error state the records after the write pointer are discarded,
+  // so only landed records hold a slot.
+  assign landed_full  = ((write_next ^ read_aligned) & mask_q) == '0;
 
   // ==========================================================================
   // Record buffer
@@ -173,7 +178,7 @@ module kg_dma_ring
       error_q          <= 1'b0;
     end else begin
       enable_q <= cfg.enable;
-      full_q   <= (state_q == RING_RUN) && full;
+      full_q   <= (state_q == RING_RUN) ? full : landed_full;
       error_q  <= failed;
 
       if (push) begin

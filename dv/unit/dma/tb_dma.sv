@@ -5,7 +5,9 @@
 `timescale 1ns / 1ps
 
 module tb_dma #(
-    parameter int RUN_CYCLES = 40000
+    parameter int RUN_CYCLES = 40000,
+    parameter int SHORT_RESET_CYCLES = 0,
+    parameter bit FULL_PROBE = 1'b0
 );
   import kg_pkg::*;
 
@@ -23,6 +25,10 @@ module tb_dma #(
   localparam int ERRORS_SHOWN = 30;
   localparam int SNAPSHOT_W = SNAPSHOT_BEATS * BEAT_W;
   localparam int RECORD_W = RECORD_BEATS * BEAT_W;
+  localparam int SHORT_RESET_GAP = 2000;
+  localparam int SHORT_RESET_PAUSE = 4000;
+  localparam int FULL_LAG_MAX = 2;
+  localparam int FULL_PROBE_CYCLES = 4;
 
   localparam longint LOAD_REGION = 64'h30_0000_0000;
   localparam longint LOAD_REGION_BYTES = 64'h1_0000;
@@ -291,6 +297,17 @@ module tb_dma #(
   bit mid_reset_done = 1'b0;
   longint mid_reset_cycle;
   bit first_access_checked = 1'b0;
+  bit short_reset_done = 1'b0;
+  longint short_reset_end;
+  bit sources_paused = 1'b0;
+
+  // FULL checks
+  int full_mismatch[RINGS];
+  bit full_model_q[RINGS][2];
+  int full_probe_ring = -1;
+  longint full_probe_error[RINGS];
+  longint full_probe_cycle;
+  int full_probes = 0;
 
   // Counters for the summary
   longint w_beats_window = 0;
@@ -355,7 +372,11 @@ module tb_dma #(
       irq_due[ring]             = -1;
       irq_clear_at[ring]        = -1;
       irq_clear_effective[ring] = -1;
+      full_mismatch[ring]       = 0;
+      full_model_q[ring]        = '{default: 1'b0};
+      full_probe_error[ring]    = -1;
     end
+    full_probe_ring = -1;
     for (int id = 0; id < 2; id++) begin
       ar_queue[id].delete();
     end
@@ -702,6 +723,8 @@ module tb_dma #(
 
       if (phase == PHASE_DRAIN || phase == PHASE_RESET) begin
         source_valid[ring] <= 1'b0;
+      end else if (sources_paused && (!source_valid[ring] || source_ready[ring])) begin
+        source_valid[ring] <= 1'b0;
       end else if (!source_valid[ring] || source_ready[ring]) begin
         source_valid[ring] <= $urandom_range(99, 0) < source_percent[ring];
       end
@@ -743,6 +766,74 @@ module tb_dma #(
       if (ring_status[ring].full) begin
         full_cycles++;
       end
+    end
+  endtask
+
+  // FULL follows the slots held by records accepted and not yet read, two
+  // cycles late. A record discarded by an error holds no slot. The model
+  // drops the discarded records at the failed response, a cycle or two
+  // before the ring enters its error state, so a short mismatch is allowed.
+  task automatic ring_full_check();
+    bit model_full;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      model_full = full_model_q[ring][1];
+      full_model_q[ring][1] = full_model_q[ring][0];
+      full_model_q[ring][0] = expected[ring].size() == ring_slots(ring) - 1;
+      if (ring == full_probe_ring || ring_status[ring].full == model_full) begin
+        full_mismatch[ring] = 0;
+      end else begin
+        full_mismatch[ring]++;
+        if (full_mismatch[ring] == FULL_LAG_MAX + 1) begin
+          fail($sformatf(
+               "ring %0d FULL %0b for %0d cycles with %0d of %0d slots held",
+               ring,
+               ring_status[ring].full,
+               full_mismatch[ring],
+               expected[ring].size(),
+               ring_slots(
+                   ring
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Once in each error state, firmware moves the read pointer to one record
+  // after the write pointer, which leaves no slot free, and then back.
+  task automatic ring_full_probe();
+    longint rewound;
+    int     ring = full_probe_ring;
+
+    if (!FULL_PROBE) begin
+      return;
+    end
+    if (ring < 0) begin
+      for (int candidate = 0; candidate < RINGS; candidate++) begin
+        if (full_probe_ring < 0 && ring_failed[candidate] != 0 && error_pulse_seen[candidate]
+            && full_probe_error[candidate] != error_cycle[candidate]
+            && !ring_cfg[candidate].enable
+            && reenable_cycle[candidate] > cycle + 2 * FULL_PROBE_CYCLES) begin
+          full_probe_ring = candidate;
+          full_probe_cycle = cycle;
+          full_probe_error[candidate] = error_cycle[candidate];
+          rewound = (write_offset[candidate] + (longint'(1) << record_log2(candidate))) &
+              (ring_bytes(candidate) - 1);
+          ring_cfg[candidate].read_pointer <= RING_PTR_W'(rewound);
+        end
+      end
+    end else if (cycle == full_probe_cycle + FULL_PROBE_CYCLES) begin
+      if (!ring_status[ring].full) begin
+        fail($sformatf("ring %0d FULL clear in the error state with no slot free", ring));
+      end
+      ring_cfg[ring].read_pointer <= RING_PTR_W'(read_offset[ring]);
+    end else if (cycle == full_probe_cycle + 2 * FULL_PROBE_CYCLES) begin
+      if (ring_status[ring].full != (expected[ring].size() == ring_slots(ring) - 1)) begin
+        fail($sformatf(
+             "ring %0d FULL %0b after the read pointer returned", ring, ring_status[ring].full));
+      end
+      full_probe_ring = -1;
+      full_probes++;
     end
   endtask
 
@@ -1160,6 +1251,15 @@ module tb_dma #(
     return 1'b1;
   endfunction
 
+  function automatic bit pointers_moved();
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (ring_status[ring].write_pointer != '0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit drained();
     if (load_expected || load_busy || !models_idle()) begin
       return 1'b0;
@@ -1216,15 +1316,18 @@ module tb_dma #(
            "at most %0d writes and %0d reads were in flight", writes_open_max, reads_open_max));
     end
     if (load_count == 0 || load_error_count == 0 || error_events == 0 || full_cycles == 0
-        || !mid_reset_done || !first_access_checked) begin
+        || !mid_reset_done || !first_access_checked
+        || (SHORT_RESET_CYCLES > 0 && !short_reset_done) || (FULL_PROBE && full_probes == 0)) begin
       fail($sformatf(
-           "run too short: %0d loads (%0d failed), %0d ring errors, %0d full cycles, reset %0b, first access %0b",
+           "run too short: %0d loads (%0d failed), %0d ring errors, %0d full cycles, reset %0b, first access %0b, short reset %0b, FULL probes %0d",
            load_count,
            load_error_count,
            error_events,
            full_cycles,
            mid_reset_done,
-           first_access_checked
+           first_access_checked,
+           short_reset_done,
+           full_probes
            ));
     end
   endtask
@@ -1265,6 +1368,8 @@ module tb_dma #(
       ring_sources();
       ring_enables();
       ring_firmware();
+      ring_full_check();
+      ring_full_probe();
       inject_errors();
       irq_check();
       load_checks();
@@ -1346,6 +1451,25 @@ module tb_dma #(
           reset_hold = 1'b0;
           reset_release();
         end
+
+        // A short reset later on, in a cycle with no response owed, because
+        // the interconnect has no time to return one before the release.
+        // The sources pause when no such cycle comes by itself.
+        if (SHORT_RESET_CYCLES > 0 && mid_reset_done && !short_reset_done && rst_n
+            && cycle > reset_release_cycle + SHORT_RESET_GAP) begin
+          sources_paused = cycle > reset_release_cycle + SHORT_RESET_GAP + SHORT_RESET_PAUSE;
+          if (models_idle() && !load_expected && !load_busy && pointers_moved()) begin
+            rst_n <= 1'b0;
+            short_reset_done = 1'b1;
+            sources_paused   = 1'b0;
+            short_reset_end  = cycle + SHORT_RESET_CYCLES;
+            mid_reset_cycle  = cycle + 1;
+            $display("tb_dma: %0d-cycle reset at cycle %0d", SHORT_RESET_CYCLES, cycle);
+          end
+        end
+        if (short_reset_done && !rst_n && !reset_hold && cycle == short_reset_end) begin
+          reset_release();
+        end
         if (cycle - phase_start >= 2 * (RUN_CYCLES - THROUGHPUT_CYCLES) / 3 && rst_n) begin
           phase = PHASE_DRAIN;
           phase_start = cycle;
@@ -1407,8 +1531,8 @@ module tb_dma #(
         "tb_dma: W busy %.3f (four rings) and %.3f (dump ring), at most %0d writes and %0d reads in flight",
         throughput, throughput_single, writes_open_max, reads_open_max);
     $display(
-        "tb_dma: %0d ring errors, %0d loads (%0d failed), %0d full-ring cycles, %0d plain disables",
-        error_events, load_count, load_error_count, full_cycles, disable_events);
+        "tb_dma: %0d ring errors, %0d loads (%0d failed), %0d full-ring cycles, %0d plain disables, %0d FULL probes",
+        error_events, load_count, load_error_count, full_cycles, disable_events, full_probes);
     if (errors == 0) begin
       $display("tb_dma PASS: %0d records landed, %0d discarded", total_landed, total_discarded);
       $finish;
