@@ -100,12 +100,11 @@ module kg_loop_close
   logic [63:0] sum_q;
   logic [63:0] addend_q;
   logic [32:0] low_q;
-  logic        subtract_q;
-  logic [63:0] operand;
+  logic        carry_in_q;
 
   // 32 S4 is subtracted as its complement plus one, carried in the low half.
-  assign operand = subtract_q ? ~addend_q : addend_q;
-
+  // The complement is taken as the addend is loaded, so that no select sits
+  // in front of the adders.
   always_ff @(posedge clk) begin
     if (step_q[3]) begin
       low_square_q <= 30'(product);
@@ -115,18 +114,18 @@ module kg_loop_close
     end
     if (step_q[5]) begin
       addend_q   <= 64'(product) << 17;
-      subtract_q <= 1'b0;
+      carry_in_q <= 1'b0;
     end
     if (step_q[6] || step_q[8]) begin
-      low_q <= {1'b0, sum_q[31:0]} + {1'b0, operand[31:0]} + 33'(subtract_q);
+      low_q <= {1'b0, sum_q[31:0]} + {1'b0, addend_q[31:0]} + 33'(carry_in_q);
     end
     if (step_q[7]) begin
-      sum_q      <= {sum_q[63:32] + operand[63:32] + 32'(low_q[32]), low_q[31:0]};
-      addend_q   <= 64'(window_q.sum4) << 5;
-      subtract_q <= 1'b1;
+      sum_q      <= {sum_q[63:32] + addend_q[63:32] + 32'(low_q[32]), low_q[31:0]};
+      addend_q   <= ~(64'(window_q.sum4) << 5);
+      carry_in_q <= 1'b1;
     end
     if (step_q[9]) begin
-      sum_q <= {sum_q[63:32] + operand[63:32] + 32'(low_q[32]), low_q[31:0]};
+      sum_q <= {sum_q[63:32] + addend_q[63:32] + 32'(low_q[32]), low_q[31:0]};
     end
   end
 
@@ -185,7 +184,10 @@ module kg_loop_close
 
   logic                     log_positive_q;
   logic        [SUM2_W-1:0] root_value_q;
+  logic        [SUM2_W-1:0] noise_even_q;
+  logic        [SUM2_W-1:0] noise_odd_q;
   logic        [SUM2_W-1:0] noise_q;
+  logic        [SUM2_W-1:0] root_upper;
   logic        [       6:0] root_length_q;
   logic        [       6:0] noise_length_q;
   logic        [       6:0] count_length_q;
@@ -200,12 +202,19 @@ module kg_loop_close
   logic        [       7:0] cn0_q;
 
   assign scaled_sum = scaled_high_q + scaled_low_q;
+  assign root_upper = SUM2_W'({root_q[ROOTS-2:0], 1'b0});
 
   always_ff @(posedge clk) begin
+    // S2 - r is formed beside the last root step for both values of the
+    // root's last bit, which then picks one.
+    if (step_q[LOG_STEP-1]) begin
+      noise_even_q <= root_window_q.sum2 - root_upper;
+      noise_odd_q  <= root_window_q.sum2 + ~root_upper;
+    end
     if (step_q[LOG_STEP]) begin
       log_positive_q <= positive_q;
       root_value_q   <= SUM2_W'(root_q);
-      noise_q        <= root_window_q.sum2 - SUM2_W'(root_q);
+      noise_q        <= root_q[0] ? noise_odd_q : noise_even_q;
     end
     if (step_q[LOG_STEP+1]) begin
       root_length_q  <= bit_length(64'(root_value_q));

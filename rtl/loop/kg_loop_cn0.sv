@@ -91,6 +91,8 @@ module kg_loop_cn0
   // ==========================================================================
 
   logic [        6:0] length;
+  logic [        4:0] shift;
+  logic [ROUND_W-1:0] half_q;
   logic [ROUND_W-1:0] rounded_q;
   logic [ROUND_W-1:0] scaled;
   logic [    Q_W-1:0] q_q;
@@ -98,22 +100,25 @@ module kg_loop_cn0
   assign length = bit_length(64'(magnitude_q));
   assign scaled = rounded_q >> window_shift;
 
+  always_comb begin
+    if (count_q != '0) begin
+      shift = shift_q;
+    end else if (length > 7'(Q_FIRST_W)) begin
+      shift = 5'(length - 7'(Q_FIRST_W));
+    end else begin
+      shift = '0;
+    end
+  end
+
+  // The rounding bit is decoded with the shift, so the add that follows
+  // has no shifter in front of it.
   always_ff @(posedge clk) begin
     if (step_q[0]) begin
-      if (count_q != '0) begin
-        window_shift <= shift_q;
-      end else if (length > 7'd10) begin
-        window_shift <= 5'(length - 7'd10);
-      end else begin
-        window_shift <= '0;
-      end
+      window_shift <= shift;
+      half_q       <= (shift != '0) ? ROUND_W'(1) << (shift - 1'b1) : '0;
     end
     if (step_q[1]) begin
-      if (window_shift != '0) begin
-        rounded_q <= ROUND_W'(magnitude_q) + (ROUND_W'(1) << (window_shift - 1'b1));
-      end else begin
-        rounded_q <= ROUND_W'(magnitude_q);
-      end
+      rounded_q <= ROUND_W'(magnitude_q) + half_q;
     end
     if (step_q[2]) begin
       q_q <= (scaled > ROUND_W'(Q_MAX)) ? Q_W'(Q_MAX) : Q_W'(scaled);

@@ -154,11 +154,20 @@ module kg_loop_cordic
   // The angle of each step is added one stage later, from a copy of the
   // step's direction. This takes the angle adders off the sign of y, whose
   // fan-out to the x and y adders already fills most of the cycle.
+  //
+  // Both the sum and the difference are formed, and the direction only picks
+  // one, so its fan-out runs beside the carry chains instead of ahead of
+  // them. The keep attributes stop synthesis from folding each pair back
+  // into one add-subtract with the direction at its inputs.
 
   for (genvar step = 0; step < CORDIC_STEPS; step++) begin : gen_step
     lane_t                      lane;
     logic signed [CORDIC_W-1:0] x_shifted;
     logic signed [CORDIC_W-1:0] y_shifted;
+    (* keep *) logic signed [CORDIC_W-1:0] x_plus;
+    (* keep *) logic signed [CORDIC_W-1:0] x_minus;
+    (* keep *) logic signed [CORDIC_W-1:0] y_plus;
+    (* keep *) logic signed [CORDIC_W-1:0] y_minus;
     logic                       rotate_down;
     logic        [ ANGLE_W-1:0] z_next;
 
@@ -178,15 +187,20 @@ module kg_loop_cordic
     assign y_shifted   = lane.y >>> step;
     assign rotate_down = !lane.y[CORDIC_W-1];
 
+    assign x_plus      = lane.x + y_shifted;
+    assign x_minus     = lane.x - y_shifted;
+    assign y_plus      = lane.y + x_shifted;
+    assign y_minus     = lane.y - x_shifted;
+
     lane_t next;
 
     always_comb begin
       next        = lane;
-      next.y      = rotate_down ? lane.y - x_shifted : lane.y + x_shifted;
+      next.y      = rotate_down ? y_minus : y_plus;
       next.z      = z_next;
       next.z_down = rotate_down;
       if (!lane.linear) begin
-        next.x = rotate_down ? lane.x + y_shifted : lane.x - y_shifted;
+        next.x = rotate_down ? x_plus : x_minus;
       end
     end
 

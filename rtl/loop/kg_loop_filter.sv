@@ -27,6 +27,7 @@ module kg_loop_filter
   localparam int TERM_W = PRODUCT_W + 1;
 
   typedef logic signed [ACC_W48-1:0] wide_t;
+  typedef logic signed [ACC_W48+1:0] exact_t;
 
   // ==========================================================================
   // Operands
@@ -158,19 +159,19 @@ module kg_loop_filter
     end
 
     // Aiding partial products, shift 0
-    if (step_q[13]) begin
-      multiplicand = unsigned_half(aiding_q[15:0]);
-      multiplier   = unsigned_half(rate[15:0]);
-    end
     if (step_q[14]) begin
-      multiplicand = unsigned_half(aiding_q[31:16]);
+      multiplicand = unsigned_half(aiding_q[15:0]);
       multiplier   = unsigned_half(rate[15:0]);
     end
     if (step_q[15]) begin
+      multiplicand = unsigned_half(aiding_q[31:16]);
+      multiplier   = unsigned_half(rate[15:0]);
+    end
+    if (step_q[16]) begin
       multiplicand = unsigned_half(aiding_q[15:0]);
       multiplier   = MUL_W'($signed(rate[31:16]));
     end
-    if (step_q[16]) begin
+    if (step_q[17]) begin
       multiplicand = unsigned_half(aiding_q[31:16]);
       multiplier   = MUL_W'($signed(rate[31:16]));
     end
@@ -209,39 +210,52 @@ module kg_loop_filter
   // Carrier loop
   // ==========================================================================
 
-  wide_t                      rate_sum_q;
+  // Sums are formed in 50 bits and limited to 48 once they are complete.
+  // Each partial sum has its own register, which keeps operand selects off
+  // the adders.
+  exact_t                     rate_part_q;
+  exact_t                     rate_sum_q;
   wide_t                      rate_new_q;
-  wide_t                      frequency_sum_q;
+  exact_t                     frequency_part_q;
+  exact_t                     frequency_loop_q;
+  exact_t                     frequency_sum_q;
+  wide_t                      frequency_new_q;
   wide_t                      proportional_q;
-  wide_t                      output_q;
-  logic signed [ACC_W48-16:0] carrier_wide;
+  exact_t                     output_q;
+  logic signed [ACC_W48-14:0] carrier_wide;
 
   always_ff @(posedge clk) begin
     if (step_q[5]) begin
-      rate_sum_q <= frequency_rate_q + term_q;
+      rate_part_q <= exact_t'(frequency_rate_q) + exact_t'(term_q);
     end
     if (step_q[6]) begin
-      rate_new_q <= rate_sum_q + term_q;
+      rate_sum_q <= rate_part_q + exact_t'(term_q);
     end
     if (step_q[7]) begin
-      frequency_sum_q <= frequency_q + term_q;
+      rate_new_q       <= saturate_48(rate_sum_q);
+      frequency_part_q <= exact_t'(frequency_q) + exact_t'(term_q);
     end
     if (step_q[8]) begin
-      frequency_sum_q <= frequency_sum_q + term_q;
+      frequency_loop_q <= frequency_part_q + exact_t'(term_q);
     end
     if (step_q[9]) begin
-      frequency_sum_q <= frequency_sum_q + rate_new_q;
+      frequency_sum_q <= frequency_loop_q + exact_t'(rate_new_q);
       proportional_q  <= term_q;
     end
     if (step_q[10]) begin
-      output_q <= frequency_sum_q + proportional_q;
+      frequency_new_q <= saturate_48(frequency_sum_q);
     end
     if (step_q[11]) begin
-      carrier_wide <= round_rate(output_q);
+      output_q <= exact_t'(frequency_new_q) + exact_t'(proportional_q);
     end
     if (step_q[12]) begin
-      if (carrier_wide > 33'sh0_7FFF_FFFF) begin
+      carrier_wide <= round_rate(output_q);
+    end
+    if (step_q[13]) begin
+      if (carrier_wide > 35'sh0_7FFF_FFFF) begin
         carrier_rate <= 32'h7FFF_FFFF;
+      end else if (carrier_wide < -35'sh0_8000_0000) begin
+        carrier_rate <= 32'h8000_0000;
       end else begin
         carrier_rate <= 32'(carrier_wide);
       end
@@ -252,40 +266,75 @@ module kg_loop_filter
   // Code loop and aiding
   // ==========================================================================
 
-  wide_t                      code_sum_q;
-  wide_t                      code_part_q;
-  wide_t                      code_out_q;
+  localparam int LOW_W = 25;
+  localparam int HIGH_W = ACC_W48 + 3 - LOW_W;
+
+  exact_t                     code_sum_q;
+  wide_t                      code_new_q;
+  wide_t                      dll_term_q;
+  exact_t                     code_part_q;
   wide_t                      aiding_sum_q;
-  logic signed [ACC_W48-16:0] code_wide;
+  logic        [     LOW_W:0] code_low_q;
+  logic        [     LOW_W:0] seed_low_q;
+  logic signed [ACC_W48-14:0] code_wide;
+  exact_t                     seed_sum_q;
   wide_t                      seed_q;
+
+  // u + 2^15 and the seed are added in two halves on consecutive steps, the
+  // rounding constant riding in the low half.
+  logic [ACC_W48+2:0] code_addend;
+  logic [ACC_W48+2:0] aiding_addend;
+  logic [ACC_W48+2:0] seed_addend;
+  logic [ACC_W48+2:0] aiding_inverse;
+
+  assign code_addend    = (ACC_W48 + 3)'(code_part_q);
+  assign aiding_addend  = (ACC_W48 + 3)'(aiding_sum_q);
+  assign seed_addend    = (ACC_W48 + 3)'({1'b0, seed_code_q, 16'd0});
+  assign aiding_inverse = ~aiding_addend;
 
   always_ff @(posedge clk) begin
     if (step_q[10]) begin
-      code_sum_q <= code_q - term_q;
+      code_sum_q <= exact_t'(code_q) - exact_t'(term_q);
     end
     if (step_q[11]) begin
-      code_part_q <= code_sum_q - term_q;
+      code_new_q <= saturate_48(code_sum_q);
+      dll_term_q <= term_q;
     end
-    if (step_q[18]) begin
+    if (step_q[12]) begin
+      code_part_q <= exact_t'(code_new_q) - exact_t'(dll_term_q);
+    end
+    if (step_q[19]) begin
       aiding_sum_q <= ACC_W48'(term_q[31:16]);
     end
-    if (step_q[19] || step_q[20]) begin
+    if (step_q[20] || step_q[21]) begin
       aiding_sum_q <= aiding_sum_q + term_q;
     end
-    if (step_q[21]) begin
+    if (step_q[22]) begin
       aiding_sum_q <= aiding_sum_q + (term_q <<< 16);
     end
-    if (step_q[22]) begin
-      code_out_q <= code_part_q + aiding_sum_q;
-      seed_q     <= {seed_code_q, 16'd0} - aiding_sum_q;
-    end
     if (step_q[23]) begin
-      code_wide <= round_rate(code_out_q);
+      code_low_q <= {1'b0, code_addend[LOW_W-1:0]} + {1'b0, aiding_addend[LOW_W-1:0]} +
+          (LOW_W + 1)'(32768);
+      seed_low_q <= {1'b0, seed_addend[LOW_W-1:0]} + {1'b0, aiding_inverse[LOW_W-1:0]} +
+          (LOW_W + 1)'(1);
     end
     if (step_q[24]) begin
+      code_wide <= {
+        code_addend[ACC_W48+2:LOW_W] + aiding_addend[ACC_W48+2:LOW_W] + HIGH_W'(code_low_q[LOW_W]),
+        code_low_q[LOW_W-1:16]
+      };
+      seed_sum_q <= exact_t'({
+        seed_addend[ACC_W48+2:LOW_W] + aiding_inverse[ACC_W48+2:LOW_W] + HIGH_W'(seed_low_q[LOW_W]),
+        seed_low_q[LOW_W-1:0]
+      });
+    end
+    if (step_q[25]) begin
+      seed_q <= saturate_48(seed_sum_q);
+    end
+    if (step_q[25]) begin
       if (code_wide < 0) begin
         code_rate <= '0;
-      end else if (code_wide > $signed({1'b0, rate_max_q})) begin
+      end else if (code_wide > $signed({3'b000, rate_max_q})) begin
         code_rate <= rate_max_q;
       end else begin
         code_rate <= 32'(code_wide);
@@ -304,9 +353,9 @@ module kg_loop_filter
     case (op_q)
       OP_DUMP: begin
         if (tracking_q) begin
-          frequency      = frequency_sum_q;
+          frequency      = frequency_new_q;
           frequency_rate = rate_new_q;
-          code           = code_sum_q;
+          code           = code_new_q;
         end
       end
       OP_START: begin

@@ -21,6 +21,7 @@ package kg_loop_pkg;
   localparam int PRODUCT_W = 2 * MUL_W;
   localparam int WINDOW_DUMPS = 32;
   localparam int Q_MAX = 4095;
+  localparam int Q_FIRST_W = 8;  // bits of the first dump of a C/N0 window
   localparam int SUM2_W = 29;
   localparam int SUM4_W = 53;
   localparam int SLOTS = 4;
@@ -30,7 +31,7 @@ package kg_loop_pkg;
   // The discriminator results and the job both appear this many cycles
   // after a record is accepted.
   localparam int DISC_LATENCY = 2 * CORDIC_LATENCY + 6;
-  localparam int FILTER_LATENCY = 27;
+  localparam int FILTER_LATENCY = 28;
 
   localparam logic [15:0] LOCK_METRIC_START = 16'd16384;
 
@@ -168,11 +169,19 @@ package kg_loop_pkg;
     return length;
   endfunction
 
-  // floor((value + 2^15) / 2^16) of a 48-bit accumulator
-  function automatic logic signed [ACC_W48-16:0] round_rate(input logic [ACC_W48-1:0] value);
-    logic [ACC_W48:0] sum;
-    sum = {value[ACC_W48-1], value} + (ACC_W48 + 1)'(32768);
-    return sum[ACC_W48:16];
+  // floor((value + 2^15) / 2^16) of a loop output kept in 50 bits
+  function automatic logic signed [ACC_W48-14:0] round_rate(input logic [ACC_W48+1:0] value);
+    logic [ACC_W48+2:0] sum;
+    sum = {value[ACC_W48+1], value} + (ACC_W48 + 3)'(32768);
+    return sum[ACC_W48+2:16];
+  endfunction
+
+  // sat_48 of a sum formed in 50 bits
+  function automatic logic [ACC_W48-1:0] saturate_48(input logic [ACC_W48+1:0] value);
+    if (value[ACC_W48+1:ACC_W48-1] == 3'b000 || value[ACC_W48+1:ACC_W48-1] == 3'b111) begin
+      return value[ACC_W48-1:0];
+    end
+    return value[ACC_W48+1] ? {1'b1, {(ACC_W48 - 1) {1'b0}}} : {1'b0, {(ACC_W48 - 1) {1'b1}}};
   endfunction
 
   // Largest code rate of a sub-band

@@ -76,6 +76,11 @@ static int64_t clamp(int64_t value, int64_t lo, int64_t hi) {
   return value < lo ? lo : (value > hi ? hi : value);
 }
 
+/* sat_48: the 48-bit two's complement range */
+static int64_t sat48(int64_t value) {
+  return clamp(value, -((int64_t)1 << 47), ((int64_t)1 << 47) - 1);
+}
+
 /* ==========================================================================
  * CORDIC (section 6.3)
  * ========================================================================== */
@@ -262,7 +267,7 @@ void lref_record(const int *words, int mode, int *out) {
         *ch = *cfg;
         ch->v = (int64_t)(int32_t)cfg->start_carrier * 65536;
         ch->a = 0;
-        ch->c = (int64_t)cfg->start_code * 65536 - aid(cfg->aiding, (int32_t)cfg->start_carrier);
+        ch->c = sat48((int64_t)cfg->start_code * 65536 - aid(cfg->aiding, (int32_t)cfg->start_carrier));
         ch->p_valid = 0;
         ch->m = 16384;
         ch->k = cfg->tong & 0xFF;
@@ -283,7 +288,7 @@ void lref_record(const int *words, int mode, int *out) {
         ch->a = 0;
         break;
       case OP_CODE_RATE:
-        ch->c = (int64_t)low * 65536 - aid(ch->aiding, (int32_t)floor_shift(ch->v, 16));
+        ch->c = sat48((int64_t)low * 65536 - aid(ch->aiding, (int32_t)floor_shift(ch->v, 16)));
         break;
       case OP_TAPS:
         ch->d_ve = (int16_t)(low & 0xFFFF);
@@ -345,12 +350,12 @@ void lref_record(const int *words, int mode, int *out) {
 
     if (mode == MODE_TRACKING) {
       int64_t o, u;
-      ch->a = wrap(ch->a + term(coef[K3], phi) + term(coef[F2], f), 48);
-      ch->v = wrap(ch->v + ch->a + term(coef[K2], phi) + term(coef[F1], f), 48);
-      o = wrap(ch->v + term(coef[K1], phi), 48);
+      ch->a = sat48(ch->a + term(coef[K3], phi) + term(coef[F2], f));
+      ch->v = sat48(ch->v + ch->a + term(coef[K2], phi) + term(coef[F1], f));
+      o = ch->v + term(coef[K1], phi);
       rc = (int32_t)clamp(floor_shift(o + 32768, 16), INT32_MIN, INT32_MAX);
-      ch->c = wrap(ch->c - term(coef[D2], D), 48);
-      u = wrap(ch->c - term(coef[D1], D) + aid(ch->aiding, rc), 48);
+      ch->c = sat48(ch->c - term(coef[D2], D));
+      u = ch->c - term(coef[D1], D) + aid(ch->aiding, rc);
       rk = (uint32_t)clamp(floor_shift(u + 32768, 16), 0, band == 1 ? 0x40000000ll : 0x80000000ll);
 
       /* bump-jump */
@@ -396,7 +401,7 @@ void lref_record(const int *words, int mode, int *out) {
       uint64_t q;
       if (ch->wc == 0) {
         int len = bitlen((uint64_t)mag[TAP_P]);
-        ch->g = len > 10 ? len - 10 : 0;
+        ch->g = len > 8 ? len - 8 : 0;
       }
       q = (uint64_t)mag[TAP_P] + (ch->g > 0 ? (1ull << (ch->g - 1)) : 0);
       q >>= ch->g;

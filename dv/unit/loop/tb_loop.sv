@@ -12,6 +12,15 @@ module tb_loop;
   localparam int OUT_WORDS = 12;
   localparam int FLAG_BIT = 16 + FLAG_PHASE_LOCK;
   localparam real TWO_PI = 6.283185307179586;
+  localparam int WINDOW_DUMPS_TB = 32;
+
+  // Words of a bandwidth table entry
+  localparam int WORD_K1 = 0;
+  localparam int WORD_K2 = 1;
+  localparam int WORD_K3 = 2;
+  localparam int WORD_D1 = 5;
+  localparam int WORD_D2 = 6;
+  localparam int WORD_BANDS = 7;
 
   // ==========================================================================
   // Reference model
@@ -119,6 +128,10 @@ module tb_loop;
   stage_write_t                           stage_expected    [$];
   int                                     ring_seen = 0;
   int                                     stage_seen = 0;
+  int                                     watch_channel = -1;
+  logic         [                   31:0] watch_rate_max = '0;
+  int                                     watch_rates = 0;
+  int                                     watch_low = 0;
   int                                     accepted = 0;
   int                                     slews = 0;
   int                                     switches = 0;
@@ -179,6 +192,10 @@ module tb_loop;
             errors++;
           end
           void'(stage_expected.pop_front());
+        end
+        if (int'(stage.channel) == watch_channel && stage.update.code_rate_valid) begin
+          watch_rates++;
+          if (stage.update.code_rate != watch_rate_max) watch_low++;
         end
       end
     end
@@ -915,6 +932,144 @@ module tb_loop;
     end
   endtask
 
+  // Accumulators at their limits: the largest code rate pushed upward by the
+  // DLL, carrier rates pushed past both ends, and rate commands whose seeds
+  // are out of range. A wrap of the code accumulator would give a code rate
+  // of 0.
+  task automatic run_saturation();
+    localparam int ENTRY = 9;
+    loop_cfg_t value;
+    int        bands[3] = '{0, 2, 1};
+    random_table(4, 20);
+    write_table(ENTRY, WORD_D1, 32'h0000_FFFF);
+    write_table(ENTRY, WORD_D2, 32'h0000_FFFF);
+    write_table(ENTRY, WORD_K1, {8'd40, 8'd0, 16'hFFFF});
+    write_table(ENTRY, WORD_K2, 32'h0000_FFFF);
+    write_table(ENTRY, WORD_K3, 32'h0004_FFFF);
+    write_table(ENTRY, WORD_BANDS, {8'd40, 4'(ENTRY), 4'(ENTRY), 8'd255, 8'd0});
+    for (int index = 0; index < 3; index++) begin
+      int ch = 20 + index;
+      live.push_back(ch);
+      random_signal(ch);
+      value                    = random_config();
+      value.bandwidth          = ENTRY;
+      value.bump_limit         = 0;
+      value.start_code_rate    = (index == 2) ? 32'h4000_0000 : 32'h8000_0000;
+      value.start_carrier_rate = (index == 0) ? 32'h7FFF_FFFF : 32'h8000_0000;
+      value.aiding             = (index == 1) ? 32'hFFFF_FFFF : 32'h0000_0000;
+      start_channel(ch, LOOP_TRACKING, value);
+      channels[ch].band        = bands[index];
+      channels[ch].noise       = channels[ch].amplitude * 0.02;
+      channels[ch].frequency   = 0.0;
+      channels[ch].phase       = (index == 0) ? 0.2 : -0.2;
+      channels[ch].code_offset = 0.4;
+    end
+    watch_channel  = live[0];
+    watch_rate_max = 32'h8000_0000;
+    for (int round = 0; round < 600; round++) begin
+      int ch = live[round%3];
+      if (round % 101 == 50) begin
+        send_command(ch, 0, int'(CMD_CODE_RATE), channels[ch].epoch,
+                     (round % 2 == 0) ? 32'h8000_0000 : 32'hFFFF_FFFF, 0);
+      end else if (round % 103 == 51) begin
+        send_command(ch, 0, int'(CMD_CARRIER), channels[ch].epoch,
+                     (round % 2 == 0) ? 32'h7FFF_FFFF : 32'h8000_0000, 0);
+      end else begin
+        send_dump(ch, 0);
+      end
+    end
+    drain();
+    $display("tb_loop: %0d code rates at the largest code rate, %0d below it", watch_rates - watch_low,
+             watch_low);
+    if (watch_rates < 150 || watch_low != 0) begin
+      $error("tb_loop: the code rate left the largest code rate under an upward DLL push");
+      errors++;
+    end
+  endtask
+
+  // Estimates of weak signals against the moment estimate of the same prompt
+  // magnitudes in double precision. A window whose shift leaves too little
+  // headroom reads several dB high.
+  task automatic run_cn0_low();
+    localparam int WINDOWS = 40;
+    localparam real NOISE = 1000.0;
+    loop_cfg_t value;
+    int        ch = 40;
+    int        levels[4] = '{0, 20, 25, 30};
+    int        compared = 0;
+    int        misses = 0;
+    real       worst = 0.0;
+    random_table(4, 20);
+    for (int entry = 0; entry < BANDWIDTH_ENTRIES; entry++) begin
+      write_table(entry, WORD_BANDS, {8'd40, 4'(entry), 4'(entry), 8'd255, 8'd0});
+    end
+    live.push_back(ch);
+    random_signal(ch);
+    value = random_config();
+    start_channel(ch, LOOP_OPEN, value);
+    channels[ch].band        = 0;
+    channels[ch].samples     = 20460;
+    channels[ch].noise       = NOISE;
+    channels[ch].frequency   = 0.0;
+    channels[ch].code_offset = 0.0;
+    foreach (levels[level]) begin
+      channels[ch].amplitude = (levels[level] == 0) ? 0.0 :
+          $sqrt(2.0 * NOISE * NOISE * (10.0 ** (levels[level] / 10.0)) * 1.0e-3);
+      for (int window = 0; window < WINDOWS; window++) begin
+        real m2 = 0.0;
+        real m4 = 0.0;
+        real signal;
+        real reference;
+        bit  reference_valid;
+        for (int dump = 0; dump < WINDOW_DUMPS_TB; dump++) begin
+          real power;
+          send_dump(ch, 0);
+          power = real'(offer_words[8]) * real'(offer_words[8]) +
+              real'(offer_words[9]) * real'(offer_words[9]);
+          m2 += power / WINDOW_DUMPS_TB;
+          m4 += power * power / WINDOW_DUMPS_TB;
+        end
+        drain();
+        status_channel <= CHANNEL_W'(ch);
+        @(posedge clk);
+        #0.1;
+        signal = 2.0 * m2 * m2 - m4;
+        reference_valid = signal > 0.0 && m2 > $sqrt(signal);
+        if (reference_valid) begin
+          signal = $sqrt(signal);
+          reference = 10.0 * $log10(signal / (m2 - signal) * 20.46e6 / 20460.0);
+        end
+        compared++;
+        if (reference_valid != (status.cn0 != 0)) begin
+          misses++;
+        end else if (reference_valid) begin
+          real error = real'(status.cn0) - reference;
+          if (error < 0.0) error = -error;
+          if (error > worst) worst = error;
+          if (error > 1.5) misses++;
+        end
+        check_status(ch);
+      end
+    end
+    // Strong windows whose spread is about one step of q, so S2 - r is a few
+    // units and every unit of it shows in the estimate. These are compared
+    // with the reference only.
+    channels[ch].amplitude = 1.0e6;
+    for (int window = 0; window < 16; window++) begin
+      channels[ch].noise = 40.0 * (window % 8 + 1);
+      repeat (WINDOW_DUMPS_TB) send_dump(ch, 0);
+      drain();
+      check_status(ch);
+    end
+    $display("tb_loop: %0d windows, %0d more than 1.5 dB from double precision, largest %.2f dB",
+             compared, misses, worst);
+    if (misses > 4) begin
+      $error("tb_loop: %0d of %0d C/N0 estimates more than 1.5 dB from double precision", misses,
+             compared);
+      errors++;
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -936,6 +1091,8 @@ module tb_loop;
       "bypass":         run_bypass();
       "throughput":     run_throughput();
       "same_channel":   run_same_channel();
+      "saturation":     run_saturation();
+      "cn0_low":        run_cn0_low();
       default:          $fatal(1, "tb_loop: unknown test %s", test);
     endcase
 
