@@ -155,6 +155,7 @@ module kg_sched
   logic           [   CHANNEL_W-1:0]             c_channel;
   logic                                          pick_valid;
   logic           [        CH_W-1:0]             pick_channel;
+  logic           [NUM_CHANNELS-1:0]             pick_set;
 
   cfg_words_t                                    cfg_rdata;
   chan_state_t                                   state_rdata;
@@ -182,7 +183,6 @@ module kg_sched
   ) context_inst (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .c_valid_q           (c_valid_q),
       .restart             (restart),
       .pick_valid          (pick_valid),
       .pick_channel        (pick_channel),
@@ -241,7 +241,8 @@ module kg_sched
       .behind      (behind),
       .enable      (pick_enable),
       .pick_valid  (pick_valid),
-      .pick_channel(pick_channel)
+      .pick_channel(pick_channel),
+      .pick_set    (pick_set)
   );
 
   // ==========================================================================
@@ -283,6 +284,8 @@ module kg_sched
   logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
   logic       [NUM_ENGINES-1:0]              engine_mode_valid;
   loop_mode_e [NUM_ENGINES-1:0]              engine_mode;
+  logic       [NUM_ENGINES-1:0][        1:0] engine_rate_command;
+  logic       [NUM_CHANNELS-1:0][       1:0] rate_command_q;
   logic       [     BAND_W-1:0]              c_band;
   logic       [  TIC_SLOTS-1:0]              c_tic_pending;
 
@@ -303,6 +306,7 @@ module kg_sched
       .any_engine_free   (any_engine_free),
       .c_mode            (mode_q[c_index]),
       .c_loop_written    (loop_written_q[c_index]),
+      .c_rate_command    (rate_command_q[c_index]),
       .c_band            (c_band),
       .c_newest          (newest_any[c_band]),
       .c_first           (first_any[c_band]),
@@ -326,7 +330,8 @@ module kg_sched
       .engine_epoch      (engine_epoch),
       .engine_next_epoch (engine_next_epoch),
       .engine_mode_valid (engine_mode_valid),
-      .engine_mode       (engine_mode)
+      .engine_mode       (engine_mode),
+      .engine_rate_command(engine_rate_command)
   );
 
   // ==========================================================================
@@ -351,6 +356,8 @@ module kg_sched
   logic                           wb_stopped;
   logic                           wb_overrun;
   loop_mode_e                     wb_mode_after;
+  logic                           wb_epoch_began;
+  logic           [          1:0] wb_rate_command;
   logic                           wb_request;
   stage_request_e                 wb_request_kind;
   logic           [  EPOCH_W-1:0] wb_request_epoch;
@@ -368,6 +375,7 @@ module kg_sched
       .engine_mode_valid(engine_mode_valid),
       .engine_mode      (engine_mode),
       .channel_mode     (mode_q),
+      .engine_rate_command(engine_rate_command),
       .taken            (wb_taken),
       .channel          (wb_channel),
       .state            (wb_state),
@@ -375,6 +383,8 @@ module kg_sched
       .stopped          (wb_stopped),
       .overrun          (wb_overrun),
       .mode_after       (wb_mode_after),
+      .epoch_began      (wb_epoch_began),
+      .rate_command     (wb_rate_command),
       .request          (wb_request),
       .request_kind     (wb_request_kind),
       .request_epoch    (wb_request_epoch)
@@ -387,6 +397,16 @@ module kg_sched
   logic wb_commit;
 
   assign wb_commit = wb_taken && !restart;
+
+  // Rate commands applied where each channel's newest epoch began. The merge
+  // at the next boundary drops the loop rates of those types.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_command_q <= '0;
+    end else if (wb_commit && wb_epoch_began) begin
+      rate_command_q[wb_index] <= wb_rate_command;
+    end
+  end
 
   assign state_write_enable  = control_state_write || wb_commit;
   assign state_write_address = control_state_write ? CH_W'(control_state_channel) : wb_index;
@@ -563,8 +583,7 @@ module kg_sched
       .band_first_any      (band_first_any),
       .band_valid_any      (band_valid_any),
       .newest_any          (newest_any),
-      .pick_valid          (pick_valid),
-      .pick_channel        (pick_channel),
+      .pick_set            (pick_set),
       .c_valid             (c_valid_q),
       .c_index             (c_index),
       .c_pass              (c_pass),

@@ -15,7 +15,6 @@ module kg_sched_context
     input  logic                            restart,
     input  logic                            pick_valid,
     input  logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
-    input  logic                            c_valid_q,
     input  logic                            control_read_valid,
     input  logic [$clog2(NUM_CHANNELS)-1:0] control_read_channel,
     input  logic                            window_read_valid,
@@ -61,17 +60,35 @@ module kg_sched_context
   // Context read arbitration
   // ==========================================================================
 
-  // The dispatch pipeline reads every context RAM in stage C. The sequencer
-  // and the window read in a cycle that stage C leaves free, and a pending
-  // side read blocks the next pick, so it waits at most one cycle.
-  logic            side_read;
+  // The dispatch pipeline reads every context RAM in stage C. A side read
+  // of the sequencer or the window blocks the pick while it is requested,
+  // so it is launched into the address registers in a cycle without a pick
+  // and read in the next, which is also the cycle of its grant. The data
+  // follows the grant by one cycle, as for stage C.
+  logic            side_launch;
+  logic            side_read_q;
+  logic            side_control_q;
   logic [CH_W-1:0] side_address;
 
   assign side_request       = control_read_valid || window_read_valid;
-  assign control_read_grant = control_read_valid && !c_valid_q;
-  assign window_read_grant  = window_read_valid && !control_read_valid && !c_valid_q;
-  assign side_read          = control_read_grant || window_read_grant;
+  assign side_launch        = side_request && !side_read_q;
   assign side_address       = control_read_valid ? control_read_channel : window_read_channel;
+  assign control_read_grant = side_read_q && side_control_q;
+  assign window_read_grant  = side_read_q && !side_control_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      side_read_q <= 1'b0;
+    end else begin
+      side_read_q <= side_launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_launch) begin
+      side_control_q <= control_read_valid;
+    end
+  end
 
   // ==========================================================================
   // Context RAMs
@@ -95,7 +112,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (cfg_write_valid),
       .wr_addr     (CH_W'(cfg_write_channel)),
@@ -112,7 +129,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (state_write_enable),
       .wr_addr     (state_write_address),
@@ -129,7 +146,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (answer_valid && rst_n),
       .wr_addr     (answer_index),
@@ -146,7 +163,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (loop_valid && rst_n),
       .wr_addr     (loop_index),
@@ -163,7 +180,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (slew_write_valid && !slew_write_loop),
       .wr_addr     (slew_write_channel),
@@ -180,7 +197,7 @@ module kg_sched_context
       .restart     (restart),
       .pick_valid  (pick_valid),
       .pick_address(pick_channel),
-      .side_read   (side_read),
+      .side_launch (side_launch),
       .side_address(side_address),
       .wr_en       (slew_write_valid && slew_write_loop),
       .wr_addr     (slew_write_channel),

@@ -14,8 +14,8 @@ module kg_sched_context_ram #(
     input logic                     pick_valid,
     input logic [$clog2(DEPTH)-1:0] pick_address,
 
-    // Side read in a cycle that stage C leaves free
-    input logic                     side_read,
+    // Side read, launched in a cycle without a pick and read in the next
+    input logic                     side_launch,
     input logic [$clog2(DEPTH)-1:0] side_address,
 
     input logic                     wr_en,
@@ -33,10 +33,11 @@ module kg_sched_context_ram #(
   // Groups
   // ==========================================================================
 
-  // Each group of about four macro columns has its own copy of the stage C
-  // address register, so that no register drives the address pins of every
-  // macro. A group is kept wide enough to stay in macros, and a narrow last
-  // group joins the one before it.
+  // Each group of about four macro columns has its own copy of the read
+  // address and enable registers, so that no register drives the pins of
+  // more than four macros and no logic sits between a register and a macro.
+  // A group is kept wide enough to stay in macros, and a narrow last group
+  // joins the one before it.
   localparam int COLUMNS = (WIDTH + COLUMN_W - 1) / COLUMN_W;
   localparam int GROUP_COLUMNS_MIN = FLOP_BITS_MAX / (DEPTH * COLUMN_W) + 1;
   localparam int GROUP_COLUMNS = (GROUP_COLUMNS_MIN > 4) ? GROUP_COLUMNS_MIN : 4;
@@ -50,28 +51,25 @@ module kg_sched_context_ram #(
     localparam int LOW = group * GROUP_W;
     localparam int GROUP_WIDTH = (group == GROUPS - 1) ? WIDTH - LOW : GROUP_W;
 
-    logic              pick_read_q;
-    logic [ADDR_W-1:0] pick_address_q;
-    logic              read_enable;
-    logic [ADDR_W-1:0] read_address;
+    (* keep = "true" *)
+    logic read_enable_q;
+    (* keep = "true" *)
+    logic [ADDR_W-1:0] read_address_q;
 
-    // Same reset and load as the stage C registers of the scheduler
+    // A pick and a side launch never share a cycle
     always_ff @(posedge clk) begin
       if (!rst_n || restart) begin
-        pick_read_q <= 1'b0;
+        read_enable_q <= 1'b0;
       end else begin
-        pick_read_q <= pick_valid;
+        read_enable_q <= pick_valid || side_launch;
       end
     end
 
+    // The address is loaded in every cycle, because it is only read with
+    // the enable. That keeps the late pick decision off these registers.
     always_ff @(posedge clk) begin
-      if (pick_valid) begin
-        pick_address_q <= pick_address;
-      end
+      read_address_q <= side_launch ? side_address : pick_address;
     end
-
-    assign read_enable  = pick_read_q || side_read;
-    assign read_address = pick_read_q ? pick_address_q : side_address;
 
     kg_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -81,8 +79,8 @@ module kg_sched_context_ram #(
         .wr_en  (wr_en),
         .wr_addr(wr_addr),
         .wr_data(wr_data[LOW+:GROUP_WIDTH]),
-        .rd_en  (read_enable),
-        .rd_addr(read_address),
+        .rd_en  (read_enable_q),
+        .rd_addr(read_address_q),
         .rd_data(rd_data[LOW+:GROUP_WIDTH])
     );
   end

@@ -114,15 +114,24 @@ module kg_sched_control
   // Work choice
   // ==========================================================================
 
+  // Lowest set bit, by a tree of pairs to keep the depth at log2 of the
+  // channel count
   function automatic logic [CH_W-1:0] lowest(input logic [NUM_CHANNELS-1:0] vector);
-    logic [CH_W-1:0] index;
-    index = '0;
-    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
-      if (vector[channel]) begin
-        index = CH_W'(channel);
+    logic [NUM_CHANNELS-1:0]           found;
+    logic [NUM_CHANNELS-1:0][CH_W-1:0] index;
+    found = vector;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      index[channel] = CH_W'(channel);
+    end
+    for (int span = 1; span < NUM_CHANNELS; span = span * 2) begin
+      for (int channel = 0; channel + span < NUM_CHANNELS; channel = channel + 2 * span) begin
+        if (!found[channel]) begin
+          index[channel] = index[channel+span];
+        end
+        found[channel] = found[channel] || found[channel+span];
       end
     end
-    return index;
+    return index[0];
   endfunction
 
   logic start_take;
@@ -181,6 +190,13 @@ module kg_sched_control
   // ==========================================================================
 
   // The epoch length M L is formed from two registered partial products.
+  // Their operands are copies of the code fields, loaded with cfg_q, to keep
+  // its fan-out off the multiply.
+  (* keep = "true" *)
+  logic [CODE_LENGTH_W-1:0]                   multiply_length_q;
+  (* keep = "true" *)
+  logic [              7:0]                   multiply_periods_q;
+
   logic [CODE_LENGTH_W+3:0]                   partial_low_q;
   logic [CODE_LENGTH_W+3:0]                   partial_high_q;
   logic                                       fields_ok_q;
@@ -233,8 +249,8 @@ module kg_sched_control
 
   always_ff @(posedge clk) begin
     if (state_q == ST_START_CHECK) begin
-      partial_low_q  <= cfg_length * cfg_periods[3:0];
-      partial_high_q <= cfg_length * cfg_periods[7:4];
+      partial_low_q  <= multiply_length_q * multiply_periods_q[3:0];
+      partial_high_q <= multiply_length_q * multiply_periods_q[7:4];
       fields_ok_q    <= fields_ok;
     end
   end
@@ -406,8 +422,10 @@ module kg_sched_control
     end
 
     if (state_q == ST_START_DATA || state_q == ST_STOP_DATA || state_q == ST_SLEW_DATA) begin
-      cfg_q  <= read_cfg;
-      band_q <= read_cfg[WORD_CTRL][1:0];
+      cfg_q              <= read_cfg;
+      band_q             <= read_cfg[WORD_CTRL][1:0];
+      multiply_length_q  <= read_cfg[WORD_CODE][13:0];
+      multiply_periods_q <= read_cfg[WORD_CODE][23:16];
     end
 
     if (state_q == ST_START_DATA) begin

@@ -18,6 +18,7 @@ module kg_sched_dispatch
     input  logic                           c_pass,
     input  loop_mode_e                     c_mode,
     input  logic                           c_loop_written,
+    input  logic       [              1:0] c_rate_command,
     input  logic       [       BAND_W-1:0] c_band,
     input  logic       [BLOCK_INDEX_W-1:0] c_newest,
     input  logic       [BLOCK_INDEX_W-1:0] c_first,
@@ -55,7 +56,8 @@ module kg_sched_dispatch
     output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch,
     output logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch,
     output logic       [NUM_ENGINES-1:0]              engine_mode_valid,
-    output loop_mode_e [NUM_ENGINES-1:0]              engine_mode
+    output loop_mode_e [NUM_ENGINES-1:0]              engine_mode,
+    output logic       [NUM_ENGINES-1:0][        1:0] engine_rate_command
 );
 
   localparam int ENGINE_INDEX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
@@ -135,6 +137,7 @@ module kg_sched_dispatch
   logic       [ENGINE_INDEX_W-1:0] d_engine_q;
   loop_mode_e                      d_mode_q;
   logic                            d_loop_written_q;
+  logic       [               1:0] d_rate_command_q;
   logic       [        BAND_W-1:0] d_band_q;
   logic       [ BLOCK_INDEX_W-1:0] d_newest_q;
   logic       [ BLOCK_INDEX_W-1:0] d_first_q;
@@ -158,6 +161,7 @@ module kg_sched_dispatch
       d_engine_q       <= c_engine_q;
       d_mode_q         <= c_mode;
       d_loop_written_q <= c_loop_written;
+      d_rate_command_q <= c_rate_command;
       d_band_q         <= c_band;
       d_newest_q       <= c_newest;
       d_first_q        <= c_first;
@@ -188,6 +192,20 @@ module kg_sched_dispatch
   logic loop_mode_ok;
 
   assign loop_epoch_match = (loop_rdata.epoch == state_rdata.epoch + 1'b1);
+
+  // A rate command applied at the boundary before also holds at this one,
+  // because the loop rate staged for it was worked out before the command.
+  chan_update_t loop_kept;
+
+  always_comb begin
+    loop_kept = loop_rdata;
+    if (d_rate_command_q[RATE_CARRIER]) begin
+      loop_kept.carrier_rate_valid = 1'b0;
+    end
+    if (d_rate_command_q[RATE_CODE]) begin
+      loop_kept.code_rate_valid = 1'b0;
+    end
+  end
   assign loop_mode_ok     = ((command_rdata.valid && command_rdata.loop_mode_valid) ?
       (command_rdata.loop_mode == LOOP_TRACKING || command_rdata.loop_mode == LOOP_TONG) :
       (d_mode_q == LOOP_TRACKING || d_mode_q == LOOP_TONG));
@@ -231,7 +249,7 @@ module kg_sched_dispatch
       e_cfg_q          <= d_cfg;
       e_state_q        <= state_rdata;
       e_command_q      <= command_rdata;
-      e_loop_q         <= loop_rdata;
+      e_loop_q         <= loop_kept;
       e_slew_command_q <= slew_command_rdata;
       e_slew_loop_q    <= slew_loop_rdata;
       e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok;
@@ -274,7 +292,9 @@ module kg_sched_dispatch
   assign e_overrun = e_valid_q && overrun;
   assign e_channel = e_channel_q;
   assign e_engine = e_engine_q;
-  assign e_lag = lag_saturated - LAG_W'(e_dispatch) + LAG_W'(e_pulse);
+  // The lag is only written on a dispatch or a cancel, and of those only a
+  // dispatch is complete, so the overrun test stays off the lag.
+  assign e_lag = lag_saturated - LAG_W'(complete) + LAG_W'(e_pulse);
 
   // Stage merge
   chan_update_t merged;
@@ -297,6 +317,7 @@ module kg_sched_dispatch
     logic [EPOCH_W-1:0] next_epoch;
     logic               mode_valid;
     loop_mode_e         mode;
+    logic [1:0]         rate_command;
   } job_t;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_dispatch
@@ -353,6 +374,9 @@ module kg_sched_dispatch
         out_job_q.next_epoch <= merged.epoch + 1'b1;
         out_job_q.mode_valid <= merged.loop_mode_valid;
         out_job_q.mode       <= merged.loop_mode;
+        out_job_q.rate_command[RATE_CARRIER] <= e_command_q.valid &&
+            e_command_q.carrier_rate_valid;
+        out_job_q.rate_command[RATE_CODE] <= e_command_q.valid && e_command_q.code_rate_valid;
       end
     end
 
@@ -384,6 +408,7 @@ module kg_sched_dispatch
     assign engine_next_epoch[engine] = job_q[give_q].next_epoch;
     assign engine_mode_valid[engine] = job_q[give_q].mode_valid;
     assign engine_mode[engine]       = job_q[give_q].mode;
+    assign engine_rate_command[engine] = job_q[give_q].rate_command;
   end
 
 endmodule

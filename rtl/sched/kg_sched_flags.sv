@@ -19,8 +19,7 @@ module kg_sched_flags
     input logic [(1<<BAND_W)-1:0][BLOCK_INDEX_W-1:0] newest_any,
 
     // Pick and dispatch
-    input  logic                            pick_valid,
-    input  logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
+    input  logic [        NUM_CHANNELS-1:0] pick_set,
     input  logic                            c_valid,
     input  logic [$clog2(NUM_CHANNELS)-1:0] c_index,
     output logic                            c_pass,
@@ -100,16 +99,25 @@ module kg_sched_flags
   logic [NUM_CHANNELS-1:0]            loop_pending_q;
   logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag_q;
 
+  // The lag of a new channel is written a cycle after its start, and is
+  // read from the start register in that cycle
+  logic                               start_pending_q;
+  logic [        CH_W-1:0]            start_index_q;
+  logic [       LAG_W-1:0]            start_lag_q;
+  logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag;
+
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      lag[channel] = (start_pending_q && start_index_q == CH_W'(channel)) ? start_lag_q :
+          lag_q[channel];
       ready[channel] = active_q[channel] && !held_q[channel] && !halting_q[channel] &&
           !outstanding_q[channel] && !slew_command_q[channel] && !slew_loop_q[channel] &&
-          !loop_pending_q[channel] && !lag_q[channel][LAG_W-1];
-      behind[channel] = ready[channel] && ($signed(lag_q[channel]) >= $signed(LAG_W'(LAG_BEHIND)));
+          !loop_pending_q[channel] && !lag[channel][LAG_W-1];
+      behind[channel] = ready[channel] && ($signed(lag[channel]) >= $signed(LAG_W'(LAG_BEHIND)));
       // A halting channel is never ahead. Its lag already counts the block
       // it stops in, so only its stop record can tell where it ended.
       ahead[channel] = active_q[channel] && !held_q[channel] && !halting_q[channel] &&
-          lag_q[channel][LAG_W-1];
+          lag[channel][LAG_W-1];
     end
   end
 
@@ -131,35 +139,111 @@ module kg_sched_flags
   // Worked out continuously from the sequencer's start sample, which is
   // steady for hundreds of cycles before the channel becomes active. A block
   // completion in the two cycles behind the newest index taken is added.
-  logic [BLOCK_INDEX_W-1:0] start_newest_q;
-  logic [         PART_W:0] start_low_q;
-  logic [      UPPER_W-1:0] start_newest_high_q;
-  logic [      UPPER_W-1:0] start_block_high_q;
-  logic                     start_ring_valid_q;
-  logic [BLOCK_INDEX_W-1:0] start_distance;
-  logic [        LAG_W-1:0] start_lag;
+  // The three parts of the distance are subtracted side by side, those
+  // above the lowest with and without a borrow, and only the flags that the
+  // saturation needs are registered. The borrows pick among them a cycle
+  // later, so the lag is the saturate of the full distance without a carry
+  // chain or wide compare in the last cycle.
+  localparam int TOP_W = BLOCK_INDEX_W - 2 * PART_W;
 
+  logic [BLOCK_INDEX_W-1:0] start_newest_q;
   logic                     start_pulse_q;
+  logic                     start_ring_valid_q;
 
   always_ff @(posedge clk) begin
     start_newest_q <= newest_any[started_band];
     start_pulse_q  <= complete_any[started_band];
   end
 
+  // Parts of the distance
+  logic [ PART_W:0] start_low;
+  logic [ PART_W:0] start_middle_plain;
+  logic [ PART_W:0] start_middle_borrow;
+  logic [TOP_W-1:0] start_top_plain;
+  logic [TOP_W-1:0] start_top_borrow;
+
+  assign start_low = {1'b0, start_newest_q[PART_W-1:0]} - {1'b0, started_block[PART_W-1:0]};
+  assign start_middle_plain = {1'b0, start_newest_q[PART_W+:PART_W]}
+      - {1'b0, started_block[PART_W+:PART_W]};
+  assign start_middle_borrow = {1'b0, start_newest_q[PART_W+:PART_W]}
+      - {1'b0, started_block[PART_W+:PART_W]} - 1'b1;
+  assign start_top_plain = start_newest_q[BLOCK_INDEX_W-1-:TOP_W]
+      - started_block[BLOCK_INDEX_W-1-:TOP_W];
+  assign start_top_borrow = start_newest_q[BLOCK_INDEX_W-1-:TOP_W]
+      - started_block[BLOCK_INDEX_W-1-:TOP_W] - 1'b1;
+
+  // Registered flags, index 0 without and 1 with a borrow
+  logic             start_low_borrow_q;
+  logic [LAG_W-1:0] start_low_lag_q;
+  logic [LAG_W-1:0] start_low_next_q;
+  logic             start_low_max_q;
+  logic             start_low_zeros_q;
+  logic             start_low_ones_q;
+  logic [      1:0] start_middle_borrow_q;
+  logic [      1:0] start_middle_zeros_q;
+  logic [      1:0] start_middle_ones_q;
+  logic [      1:0] start_top_zeros_q;
+  logic [      1:0] start_top_ones_q;
+  logic [      1:0] start_top_sign_q;
+
   always_ff @(posedge clk) begin
-    start_low_q         <= {1'b0, start_newest_q[PART_W-1:0]} - {1'b0, started_block[PART_W-1:0]};
-    start_newest_high_q <= start_newest_q[BLOCK_INDEX_W-1:PART_W];
-    start_block_high_q  <= started_block[BLOCK_INDEX_W-1:PART_W];
-    start_ring_valid_q  <= band_valid_any[started_band];
+    start_low_borrow_q       <= start_low[PART_W];
+    start_low_lag_q          <= start_low[LAG_W-1:0];
+    start_low_next_q         <= start_low[LAG_W-1:0] + 1'b1;
+    start_low_max_q          <= start_low[LAG_W-1:0] == LAG_MAX;
+    start_low_zeros_q        <= start_low[PART_W-1:LAG_W-1] == '0;
+    start_low_ones_q         <= start_low[PART_W-1:LAG_W-1] == '1;
+    start_middle_borrow_q[0] <= start_middle_plain[PART_W];
+    start_middle_borrow_q[1] <= start_middle_borrow[PART_W];
+    start_middle_zeros_q[0]  <= start_middle_plain[PART_W-1:0] == '0;
+    start_middle_zeros_q[1]  <= start_middle_borrow[PART_W-1:0] == '0;
+    start_middle_ones_q[0]   <= start_middle_plain[PART_W-1:0] == '1;
+    start_middle_ones_q[1]   <= start_middle_borrow[PART_W-1:0] == '1;
+    start_top_zeros_q[0]     <= start_top_plain == '0;
+    start_top_zeros_q[1]     <= start_top_borrow == '0;
+    start_top_ones_q[0]      <= start_top_plain == '1;
+    start_top_ones_q[1]      <= start_top_borrow == '1;
+    start_top_sign_q[0]      <= start_top_plain[TOP_W-1];
+    start_top_sign_q[1]      <= start_top_borrow[TOP_W-1];
+    start_ring_valid_q       <= band_valid_any[started_band];
   end
 
-  assign start_distance = finish_distance(start_low_q, start_newest_high_q, start_block_high_q);
+  // Saturated lag and its increment
+  logic             start_middle_borrow_out;
+  logic             start_in_range;
+  logic             start_negative;
   logic [LAG_W-1:0] start_lag_base;
+  logic [LAG_W-1:0] start_lag_next;
+  logic             start_lag_max;
+  logic [LAG_W-1:0] start_lag;
 
-  assign start_lag_base = saturate(start_distance);
+  assign start_middle_borrow_out = start_middle_borrow_q[start_low_borrow_q];
+  assign start_negative = start_top_sign_q[start_middle_borrow_out];
+  assign start_in_range = (start_low_zeros_q && start_middle_zeros_q[start_low_borrow_q] &&
+                           start_top_zeros_q[start_middle_borrow_out]) ||
+      (start_low_ones_q && start_middle_ones_q[start_low_borrow_q] &&
+       start_top_ones_q[start_middle_borrow_out]);
+  assign start_lag_base = start_in_range ? start_low_lag_q : (start_negative ? LAG_MIN : LAG_MAX);
+  assign start_lag_next = start_in_range ? start_low_next_q : LAG_MIN + 1'b1;
+  assign start_lag_max = start_in_range ? start_low_max_q : !start_negative;
   assign start_lag = !(start_ring_valid_q && band_valid_any[started_band]) ? LAG_MIN :
-      start_lag_base + LAG_W'((start_pulse_q || complete_any[started_band]) &&
-                              start_lag_base != LAG_MAX);
+      ((start_pulse_q || complete_any[started_band]) && !start_lag_max) ? start_lag_next :
+      start_lag_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending_q <= 1'b0;
+    end else begin
+      start_pending_q <= started;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started) begin
+      start_index_q <= started_index;
+      start_lag_q   <= start_lag;
+    end
+  end
 
   // ==========================================================================
   // Channel flag updates
@@ -189,14 +273,16 @@ module kg_sched_flags
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (band_first_any[band_q[channel]]) begin
           lag_q[channel] <= '0;
-        end else if (complete_any[band_q[channel]] && $signed(lag_q[channel]) != LAG_MAX) begin
-          lag_q[channel] <= lag_q[channel] + 1'b1;
+        end else if (complete_any[band_q[channel]] && $signed(lag[channel]) != LAG_MAX) begin
+          lag_q[channel] <= lag[channel] + 1'b1;
+        end else begin
+          lag_q[channel] <= lag[channel];
         end
       end
 
       // Pick, cancel and dispatch
-      if (pick_valid) begin
-        held_q[pick_channel] <= 1'b1;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (pick_set[channel]) held_q[channel] <= 1'b1;
       end
       if (c_cancel) begin
         held_q[c_index] <= 1'b0;
@@ -272,7 +358,6 @@ module kg_sched_flags
         active_q[started_index]       <= 1'b1;
         band_q[started_index]         <= started_band;
         mode_q[started_index]         <= started_mode;
-        lag_q[started_index]          <= start_lag;
         outstanding_q[started_index]  <= 1'b1;
         halting_q[started_index]      <= 1'b0;
         slew_command_q[started_index] <= 1'b0;
@@ -289,9 +374,13 @@ module kg_sched_flags
         active_q[stopped_index]  <= 1'b0;
         halting_q[stopped_index] <= 1'b0;
       end
-      if (stop_counts && stopped_reason == REASON_OVERRUN &&
-          overrun_stops_q[stopped_index] != '1) begin
-        overrun_stops_q[stopped_index] <= overrun_stops_q[stopped_index] + 1'b1;
+      // Each channel increments its own count, so no count is read through
+      // a channel select
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (stop_counts && stopped_reason == REASON_OVERRUN && stopped_index == CH_W'(channel) &&
+            overrun_stops_q[channel] != '1) begin
+          overrun_stops_q[channel] <= overrun_stops_q[channel] + 1'b1;
+        end
       end
 
       // Timebase restart stops every active channel

@@ -13,10 +13,30 @@ module kg_sched_pick #(
     input  logic [        NUM_CHANNELS-1:0] behind,
     input  logic                            enable,
     output logic                            pick_valid,
-    output logic [$clog2(NUM_CHANNELS)-1:0] pick_channel
+    output logic [$clog2(NUM_CHANNELS)-1:0] pick_channel,
+    output logic [        NUM_CHANNELS-1:0] pick_set
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
+
+  // Bit i of the result is the OR of bits 0 to i, in log depth
+  function automatic logic [NUM_CHANNELS-1:0] prefix_or(input logic [NUM_CHANNELS-1:0] bits);
+    logic [NUM_CHANNELS-1:0] result;
+    result = bits;
+    for (int span = 1; span < NUM_CHANNELS; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [CH_W-1:0] encode(input logic [NUM_CHANNELS-1:0] one_hot);
+    logic [CH_W-1:0] index;
+    index = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      index = index | (one_hot[channel] ? CH_W'(channel) : '0);
+    end
+    return index;
+  endfunction
 
   // ==========================================================================
   // Stage one: class
@@ -24,9 +44,8 @@ module kg_sched_pick #(
 
   logic [NUM_CHANNELS-1:0] vector_q;
   logic [NUM_CHANNELS-1:0] vector;
-  logic [NUM_CHANNELS-1:0] above;
+  logic [NUM_CHANNELS-1:0] above_q;
   logic [NUM_CHANNELS-1:0] upper;
-  logic [        CH_W-1:0] pointer_q;
 
   assign vector = (behind != '0) ? behind : ready;
 
@@ -38,48 +57,42 @@ module kg_sched_pick #(
     end
   end
 
-  // The rotation mask is taken from the pointer of the pick just made, not
-  // one stage earlier, so back-to-back picks keep going round.
-  assign above = {NUM_CHANNELS{1'b1}} << pointer_q << 1;
-  assign upper = vector_q & above;
+  // The pick of the cycle before is not yet held in stage one's vector, so
+  // it is masked out here. The rotation mask holds the channels above the
+  // pick just made, not one stage earlier, so back-to-back picks keep going
+  // round.
+  logic [NUM_CHANNELS-1:0] last_set_q;
+  logic [NUM_CHANNELS-1:0] open;
+
+  assign open  = vector_q & ~last_set_q;
+  assign upper = open & above_q;
 
   // ==========================================================================
   // Stage two: first set bit
   // ==========================================================================
 
-  // The pick of the cycle before is not yet held in stage one's vector, so
-  // a repeat of it is dropped here.
-  function automatic logic [CH_W-1:0] first_set(input logic [NUM_CHANNELS-1:0] bits);
-    logic [CH_W-1:0] index;
-    index = '0;
-    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
-      if (bits[channel]) begin
-        index = CH_W'(channel);
-      end
-    end
-    return index;
-  endfunction
+  logic                    upper_any;
+  logic [NUM_CHANNELS-1:0] reached;
+  logic [NUM_CHANNELS-1:0] candidate;
 
-  logic [CH_W-1:0] candidate;
-  logic            repeat_pick;
-  logic            last_valid_q;
-  logic [CH_W-1:0] last_pick_q;
+  assign upper_any    = upper != '0;
+  assign reached      = upper_any ? prefix_or(upper) : prefix_or(open);
+  assign candidate    = reached & ~(reached << 1);
 
-  assign candidate    = (upper != '0) ? first_set(upper) : first_set(vector_q);
-  assign repeat_pick  = last_valid_q && (last_pick_q == candidate);
-  assign pick_valid   = enable && !flush && (vector_q != '0) && !repeat_pick;
-  assign pick_channel = candidate;
+  // pick_set marks the channel held in the cycle of its pick, without
+  // waiting for the binary channel number.
+  assign pick_valid   = enable && !flush && (open != '0);
+  assign pick_set     = (enable && !flush) ? candidate : '0;
+  assign pick_channel = encode(candidate);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      pointer_q    <= '0;
-      last_valid_q <= 1'b0;
-      last_pick_q  <= '0;
+      above_q    <= {NUM_CHANNELS{1'b1}} << 1;
+      last_set_q <= '0;
     end else begin
-      last_valid_q <= pick_valid;
-      last_pick_q  <= candidate;
+      last_set_q <= pick_set;
       if (pick_valid) begin
-        pointer_q <= candidate;
+        above_q <= reached << 1;
       end
     end
   end

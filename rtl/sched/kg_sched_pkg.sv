@@ -201,4 +201,8 @@ package kg_sched_pkg;
     return value[BLOCK_INDEX_W-1] ? LAG_MIN : LAG_MAX;
   endfunction
 
+  // Rate commands applied at the newest boundary of a channel
+  localparam int RATE_CODE = 0;
+  localparam int RATE_CARRIER = 1;
+
 endpackage

@@ -159,6 +159,7 @@ module kg_sched_positioner
   // Chips left in the epoch after the new position: L (M - p) - r, by
   // shift and add over the eight bits of M - p.
   logic        [          7:0] periods_left_q;
+  logic        [PRODUCT_W-1:0] addend_q;
   logic        [PRODUCT_W-1:0] product_q;
   logic        [          2:0] multiply_step_q;
   logic signed [  PRODUCT_W:0] chips_left;
@@ -321,12 +322,17 @@ module kg_sched_positioner
   always_ff @(posedge clk) begin
     if (state_q == ST_FIX) begin
       periods_left_q  <= periods_q - 8'(period_q);
+      addend_q        <= PRODUCT_W'(length_q);
       product_q       <= '0;
       multiply_step_q <= '0;
     end else if (state_q == ST_MULTIPLY) begin
-      if (periods_left_q[multiply_step_q]) begin
-        product_q <= product_q + (PRODUCT_W'(length_q) << multiply_step_q);
+      // The multiplier bits and the shifted length step along in registers,
+      // to keep a barrel shift off the adder
+      if (periods_left_q[0]) begin
+        product_q <= product_q + addend_q;
       end
+      periods_left_q  <= periods_left_q >> 1;
+      addend_q        <= addend_q << 1;
       multiply_step_q <= multiply_step_q + 1'b1;
     end
 

@@ -21,6 +21,7 @@ module kg_sched_writeback
     input logic       [ NUM_ENGINES-1:0]              engine_mode_valid,
     input loop_mode_e [ NUM_ENGINES-1:0]              engine_mode,
     input loop_mode_e [NUM_CHANNELS-1:0]              channel_mode,
+    input logic       [ NUM_ENGINES-1:0][        1:0] engine_rate_command,
 
     output logic                           taken,
     output logic           [CHANNEL_W-1:0] channel,
@@ -29,6 +30,8 @@ module kg_sched_writeback
     output logic                           stopped,
     output logic                           overrun,
     output loop_mode_e                     mode_after,
+    output logic                           epoch_began,
+    output logic           [          1:0] rate_command,
     output logic                           request,
     output stage_request_e                 request_kind,
     output logic           [  EPOCH_W-1:0] request_epoch
@@ -68,7 +71,6 @@ module kg_sched_writeback
   logic [   NUM_ENGINES-1:0] grant;
   logic [   NUM_ENGINES-1:0] last_grant_q;
   logic [ENGINE_INDEX_W-1:0] engine;
-  logic                      update_used;
 
   always_comb begin
     logic [2*NUM_ENGINES-1:0] doubled;
@@ -117,12 +119,25 @@ module kg_sched_writeback
   assign channel = writeback_channel[engine];
   assign state = writeback_state[engine];
   assign boundary = writeback_boundary[engine];
-  assign update_used = writeback_update_used[engine];
   assign stopped = writeback_stopped[engine];
   assign overrun = writeback_overrun[engine];
 
-  assign mode_after = (update_used && engine_mode_valid[engine]) ? engine_mode[engine] :
-      channel_mode[CH_W'(channel)];
+  // Mode after the write-back, worked out for every engine ahead of the grant
+  loop_mode_e [NUM_ENGINES-1:0] engine_mode_after;
+
+  always_comb begin
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      engine_mode_after[index] =
+          (writeback_update_used[index] && engine_mode_valid[index]) ? engine_mode[index] :
+          channel_mode[CH_W'(writeback_channel[index])];
+    end
+  end
+
+  assign mode_after = engine_mode_after[engine];
+
+  // An applied update always begins an epoch, the start epoch included.
+  assign epoch_began  = boundary || writeback_update_used[engine];
+  assign rate_command = writeback_update_used[engine] ? engine_rate_command[engine] : 2'b00;
 
   // ==========================================================================
   // Follow-up request
@@ -130,20 +145,30 @@ module kg_sched_writeback
 
   // An empty stage is not used by the engine, so when its epoch has begun
   // the stage is asked for the epoch after it. This also covers the start
-  // epoch.
+  // epoch. The request of every engine is formed ahead of the grant.
+  logic           [NUM_ENGINES-1:0]              engine_request;
+  stage_request_e [NUM_ENGINES-1:0]              engine_request_kind;
+  logic           [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_request_epoch;
+
   always_comb begin
-    request       = 1'b0;
-    request_kind  = STAGE_APPLIED;
-    request_epoch = engine_epoch[engine];
-    if (!overrun && !stopped) begin
-      if (update_used) begin
-        request = 1'b1;
-      end else if (state.epoch == engine_epoch[engine]) begin
-        request       = 1'b1;
-        request_kind  = STAGE_NEXT;
-        request_epoch = engine_next_epoch[engine];
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      engine_request[index]       = 1'b0;
+      engine_request_kind[index]  = STAGE_APPLIED;
+      engine_request_epoch[index] = engine_epoch[index];
+      if (!writeback_overrun[index] && !writeback_stopped[index]) begin
+        if (writeback_update_used[index]) begin
+          engine_request[index] = 1'b1;
+        end else if (writeback_state[index].epoch == engine_epoch[index]) begin
+          engine_request[index]       = 1'b1;
+          engine_request_kind[index]  = STAGE_NEXT;
+          engine_request_epoch[index] = engine_next_epoch[index];
+        end
       end
     end
   end
+
+  assign request       = engine_request[engine];
+  assign request_kind  = engine_request_kind[engine];
+  assign request_epoch = engine_request_epoch[engine];
 
 endmodule

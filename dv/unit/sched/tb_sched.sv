@@ -396,6 +396,8 @@ module tb_sched #(
   chan_update_t                                  staged                     [NUM_CHANNELS];
   chan_update_t                                  looped                     [NUM_CHANNELS];
   logic                                          loop_written               [NUM_CHANNELS];
+  logic                                          carrier_commanded          [NUM_CHANNELS];
+  logic                                          code_commanded             [NUM_CHANNELS];
   loop_mode_e                                    mode                       [NUM_CHANNELS];
   logic                                          held                       [NUM_CHANNELS];
   logic                                          outstanding                [NUM_CHANNELS];
@@ -931,6 +933,10 @@ module tb_sched #(
     loop = looped[channel];
     command_ok = command.valid;
     mode_after = (command_ok && command.loop_mode_valid) ? command.loop_mode : mode[channel];
+    // A rate command applied where the present epoch began also holds at the
+    // next boundary, over the loop rate of its type.
+    if (carrier_commanded[channel]) loop.carrier_rate_valid = 1'b0;
+    if (code_commanded[channel]) loop.code_rate_valid = 1'b0;
     loop_ok    = loop_written[channel] && loop.valid && (loop.epoch == state.epoch + 1) &&
         (mode_after == LOOP_TRACKING || mode_after == LOOP_TONG);
 
@@ -1069,6 +1075,8 @@ module tb_sched #(
     chan_cfg_t                cfg;
     chan_state_t              state;
     chan_update_t             update;
+    logic                     carrier_command;
+    logic                     code_command;
   } engine_job_t;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_engine
@@ -1216,7 +1224,9 @@ module tb_sched #(
 
         busy = 1'b1;
         jobs_held++;
-        jobs.push_back('{channel, restart_mark, block, cfg, state, update});
+        jobs.push_back('{channel, restart_mark, block, cfg, state, update,
+                         staged[channel].valid && staged[channel].carrier_rate_valid,
+                         staged[channel].valid && staged[channel].code_rate_valid});
       end
     end
 
@@ -1230,6 +1240,8 @@ module tb_sched #(
         chan_cfg_t cfg;
         chan_state_t state;
         chan_update_t update;
+        logic carrier_command;
+        logic code_command;
         chan_state_t next;
         logic boundary;
         logic update_used;
@@ -1244,6 +1256,8 @@ module tb_sched #(
         cfg          = jobs[0].cfg;
         state        = jobs[0].state;
         update       = jobs[0].update;
+        carrier_command = jobs[0].carrier_command;
+        code_command = jobs[0].code_command;
         void'(jobs.pop_front());
 
         // Block processing
@@ -1335,6 +1349,10 @@ module tb_sched #(
         shadow[channel] = next;
         held[channel]   = 1'b0;
         if (update_used && update.loop_mode_valid) mode[channel] = update.loop_mode;
+        if (boundary || update_used) begin
+          carrier_commanded[channel] = update_used && carrier_command;
+          code_commanded[channel]    = update_used && code_command;
+        end
         if (overrun) begin
           expect_stop[channel] = EXPECT_OVERRUN;
           phase[channel]       = CH_STOPPING;
@@ -1523,6 +1541,8 @@ module tb_sched #(
       staged[channel]           = '0;
       looped[channel]           = '0;
       loop_written[channel]     = 1'b0;
+      carrier_commanded[channel] = 1'b0;
+      code_commanded[channel]   = 1'b0;
       expect_stop[channel]      = EXPECT_NONE;
       final_sent[channel]       = 0;
       final_seen[channel]       = 0;
