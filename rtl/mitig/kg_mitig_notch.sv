@@ -72,7 +72,6 @@ module kg_mitig_notch
   typedef logic signed [TONE_PRODUCT_W-1:0] tone_product_t;
   typedef logic signed [ERROR_PRODUCT_W-1:0] error_product_t;
   typedef logic signed [ERROR_W-1:0] error_t;
-  typedef logic signed [INCREMENT_W-1:0] increment_t;
   typedef logic signed [GRADIENT_PRODUCT_W-1:0] gradient_product_t;
   typedef logic [PHASE_W-1:0] phase_t;
 
@@ -246,8 +245,6 @@ module kg_mitig_notch
   trig_t             error_sine;
   tone_t             error_tone_i;
   tone_t             error_tone_q;
-  component_t        error_output_i;
-  component_t        error_output_q;
   error_product_t    product_i_cosine;
   error_product_t    product_q_sine;
   error_product_t    product_q_cosine;
@@ -255,23 +252,20 @@ module kg_mitig_notch
   gradient_product_t product_i_tone;
   gradient_product_t product_q_tone;
 
-  assign error_slot = step_q[STEP_ERROR+1];
-
-  always_ff @(posedge clk) begin
-    error_cosine   <= cosine[error_slot];
-    error_sine     <= sine[error_slot];
-    error_tone_i   <= tone_i[error_slot];
-    error_tone_q   <= tone_q[error_slot];
-    error_output_i <= held_output_i;
-    error_output_q <= held_output_q;
-  end
+  // The products register their operands at step 1 (notch 0) and step 2
+  // (notch 1). The held output is steady from step 1 on.
+  assign error_slot   = step_q[STEP_ERROR+1];
+  assign error_cosine = cosine[error_slot];
+  assign error_sine   = sine[error_slot];
+  assign error_tone_i = tone_i[error_slot];
+  assign error_tone_q = tone_q[error_slot];
 
   kg_mitig_notch_product #(
       .A_W(DFE_W),
       .B_W(NOTCH_TRIG_W)
   ) u_product_i_cosine (
       .clk    (clk),
-      .a      (error_output_i),
+      .a      (held_output_i),
       .b      (error_cosine),
       .product(product_i_cosine)
   );
@@ -281,7 +275,7 @@ module kg_mitig_notch
       .B_W(NOTCH_TRIG_W)
   ) u_product_q_sine (
       .clk    (clk),
-      .a      (error_output_q),
+      .a      (held_output_q),
       .b      (error_sine),
       .product(product_q_sine)
   );
@@ -291,7 +285,7 @@ module kg_mitig_notch
       .B_W(NOTCH_TRIG_W)
   ) u_product_q_cosine (
       .clk    (clk),
-      .a      (error_output_q),
+      .a      (held_output_q),
       .b      (error_cosine),
       .product(product_q_cosine)
   );
@@ -301,7 +295,7 @@ module kg_mitig_notch
       .B_W(NOTCH_TRIG_W)
   ) u_product_i_sine (
       .clk    (clk),
-      .a      (error_output_i),
+      .a      (held_output_i),
       .b      (error_sine),
       .product(product_i_sine)
   );
@@ -313,7 +307,7 @@ module kg_mitig_notch
       .B_SLICES(3)
   ) u_product_i_tone (
       .clk    (clk),
-      .a      (error_output_i),
+      .a      (held_output_i),
       .b      (error_tone_q),
       .product(product_i_tone)
   );
@@ -325,25 +319,57 @@ module kg_mitig_notch
       .B_SLICES(3)
   ) u_product_q_tone (
       .clk    (clk),
-      .a      (error_output_q),
+      .a      (held_output_q),
       .b      (error_tone_i),
       .product(product_q_tone)
   );
 
-  // Step 4 (notch 0) and step 5 (notch 1): rounded increment and step sign
-  error_t     error_i;
-  error_t     error_q;
-  increment_t increment_i;
-  increment_t increment_q;
-  phase_t     frequency_addend;
+  // Step 4 (notch 0) and step 5 (notch 1): low half of the rounded error,
+  // and step sign. The error of the quadrature component subtracts, so its
+  // second product is inverted and the one goes into the rounding constant.
+  // Two products and a constant can carry twice out of the low half.
+  localparam int ERROR_LOW_W = UPDATE_SHIFT + AMPLITUDE_LOW_W;
+  localparam int ERROR_HIGH_W = ERROR_PRODUCT_W - ERROR_LOW_W;
+  localparam int ERROR_CARRY_W = 2;
+  localparam int INCREMENT_HIGH_W = INCREMENT_W - AMPLITUDE_LOW_W;
 
-  assign error_i = error_t'(product_i_cosine) + error_t'(product_q_sine) + UPDATE_ROUNDING;
-  assign error_q = error_t'(product_q_cosine) - error_t'(product_i_sine) + UPDATE_ROUNDING;
+  typedef logic [ERROR_LOW_W+ERROR_CARRY_W-1:0] error_low_t;
+  typedef logic signed [INCREMENT_HIGH_W-1:0] increment_high_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The rounded-off bits only carry
+  error_low_t                       error_low_i;
+  error_low_t                       error_low_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [AMPLITUDE_LOW_W-1:0] increment_low_i;
+  logic       [AMPLITUDE_LOW_W-1:0] increment_low_q;
+  logic       [  ERROR_CARRY_W-1:0] error_carry_i;
+  logic       [  ERROR_CARRY_W-1:0] error_carry_q;
+  logic       [   ERROR_HIGH_W-1:0] error_high_cosine_i;
+  logic       [   ERROR_HIGH_W-1:0] error_high_sine_i;
+  logic       [   ERROR_HIGH_W-1:0] error_high_cosine_q;
+  logic       [   ERROR_HIGH_W-1:0] error_high_sine_q;
+  phase_t                           frequency_addend;
+
+  assign error_low_i = error_low_t'(product_i_cosine[ERROR_LOW_W-1:0])
+      + error_low_t'(product_q_sine[ERROR_LOW_W-1:0]) + error_low_t'(UPDATE_ROUNDING);
+  assign error_low_q = error_low_t'(product_q_cosine[ERROR_LOW_W-1:0])
+      + {{ERROR_CARRY_W{1'b0}}, ~product_i_sine[ERROR_LOW_W-1:0]}
+      + error_low_t'(UPDATE_ROUNDING) + error_low_t'(1);
+
+  always_ff @(posedge clk) begin
+    increment_low_i     <= error_low_i[ERROR_LOW_W-1:UPDATE_SHIFT];
+    increment_low_q     <= error_low_q[ERROR_LOW_W-1:UPDATE_SHIFT];
+    error_carry_i       <= error_low_i[ERROR_LOW_W+:ERROR_CARRY_W];
+    error_carry_q       <= error_low_q[ERROR_LOW_W+:ERROR_CARRY_W];
+    error_high_cosine_i <= product_i_cosine[ERROR_PRODUCT_W-1:ERROR_LOW_W];
+    error_high_sine_i   <= product_q_sine[ERROR_PRODUCT_W-1:ERROR_LOW_W];
+    error_high_cosine_q <= product_q_cosine[ERROR_PRODUCT_W-1:ERROR_LOW_W];
+    error_high_sine_q   <= ~product_i_sine[ERROR_PRODUCT_W-1:ERROR_LOW_W];
+  end
 
   always_ff @(posedge clk) begin
     if (step_q[STEP_UPDATE] || step_q[STEP_UPDATE+1]) begin
-      increment_i <= increment_t'(error_i >>> UPDATE_SHIFT);
-      increment_q <= increment_t'(error_q >>> UPDATE_SHIFT);
       if (product_i_tone < product_q_tone) begin
         frequency_addend <= phase_t'(1) << shift_setting;
       end else if (product_i_tone > product_q_tone) begin
@@ -361,14 +387,15 @@ module kg_mitig_notch
   // Both updates add a low half with its carry and then the high half one
   // step later. An amplitude that overflows in the high half is saturated
   // whole there. The frequency step down is the mask of ones from the shift
-  // upward, which is -2^shift without an adder.
+  // upward, which is -2^shift without an adder. The amplitude adders take
+  // their operands from registers loaded one step ahead, and the writes are
+  // enabled by registers of their own, to keep the step counter off them.
   typedef logic signed [AMPLITUDE_HIGH_W:0] amplitude_high_t;
-  typedef logic signed [INCREMENT_W-AMPLITUDE_LOW_W-1:0] increment_high_t;
 
+  logic                                   update_slot;
   logic                                   apply_slot;
-  logic                                   apply;
-  logic                                   apply_high_slot;
-  logic                                   apply_high;
+  amplitude_t                             amplitude_operand_i;
+  amplitude_t                             amplitude_operand_q;
   logic            [    PHASE_HIGH_W-1:0] addend_high;
   logic                                   addend_carry;
   logic            [       PHASE_LOW_W:0] frequency_low_sum;
@@ -382,6 +409,27 @@ module kg_mitig_notch
   logic            [AMPLITUDE_HIGH_W-1:0] amplitude_high_q;
   amplitude_high_t                        amplitude_high_sum_i;
   amplitude_high_t                        amplitude_high_sum_q;
+
+  // Write enables, one register per destination
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] amplitude_i_low_write;
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] amplitude_q_low_write;
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] frequency_low_write;
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] amplitude_i_high_write;
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] amplitude_q_high_write;
+  (* dont_touch = "true" *)
+  logic            [         NOTCHES-1:0] frequency_high_write;
+
+  function automatic increment_high_t add_increment(input logic [ERROR_HIGH_W-1:0] cosine_part,
+                                                    input logic [ERROR_HIGH_W-1:0] sine_part,
+                                                    input logic [ERROR_CARRY_W-1:0] carry);
+    add_increment = increment_high_t'($signed(cosine_part)) +
+        increment_high_t'($signed(sine_part)) + increment_high_t'(carry);
+  endfunction
 
   function automatic amplitude_high_t add_high(input logic [AMPLITUDE_HIGH_W-1:0] amplitude_high,
                                                input increment_high_t increment_high,
@@ -398,28 +446,57 @@ module kg_mitig_notch
     saturated = sum[AMPLITUDE_HIGH_W] ? AMPLITUDE_MIN : AMPLITUDE_MAX;
   endfunction
 
+  // Write enables, notch 0 at steps 5 (low) and 6 (high), notch 1 a step later
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      amplitude_i_low_write  <= '0;
+      amplitude_q_low_write  <= '0;
+      frequency_low_write    <= '0;
+      amplitude_i_high_write <= '0;
+      amplitude_q_high_write <= '0;
+      frequency_high_write   <= '0;
+    end else begin
+      for (int notch = 0; notch < NOTCHES; notch++) begin
+        amplitude_i_low_write[notch] <= step_q[STEP_APPLY-1+notch] && !held_blanked
+            && enable_setting[notch];
+        amplitude_q_low_write[notch] <= step_q[STEP_APPLY-1+notch] && !held_blanked
+            && enable_setting[notch];
+        frequency_low_write[notch] <= step_q[STEP_APPLY-1+notch] && !held_blanked
+            && enable_setting[notch];
+      end
+      amplitude_i_high_write <= amplitude_i_low_write;
+      amplitude_q_high_write <= amplitude_q_low_write;
+      frequency_high_write   <= frequency_low_write;
+    end
+  end
+
+  // Operands, loaded at step 4 (notch 0) and step 5 (notch 1)
+  assign update_slot = step_q[STEP_UPDATE+1];
+
+  always_ff @(posedge clk) begin
+    amplitude_operand_i <= amplitude_i[update_slot];
+    amplitude_operand_q <= amplitude_q[update_slot];
+  end
+
   assign apply_slot = step_q[STEP_APPLY+1];
-  assign apply = (step_q[STEP_APPLY] || step_q[STEP_APPLY+1]) && !held_blanked;
-  assign apply_high_slot = step_q[STEP_APPLY+2];
-  assign apply_high = (step_q[STEP_APPLY+1] || step_q[STEP_APPLY+2]) && !held_blanked;
   assign frequency_low_sum = (PHASE_LOW_W + 1)'(frequency[apply_slot][PHASE_LOW_W-1:0])
       + (PHASE_LOW_W + 1)'(frequency_addend[PHASE_LOW_W-1:0]);
-  assign amplitude_low_sum_i = (AMPLITUDE_LOW_W + 1)'(amplitude_i[apply_slot][AMPLITUDE_LOW_W-1:0])
-      + (AMPLITUDE_LOW_W + 1)'(increment_i[AMPLITUDE_LOW_W-1:0]);
-  assign amplitude_low_sum_q = (AMPLITUDE_LOW_W + 1)'(amplitude_q[apply_slot][AMPLITUDE_LOW_W-1:0])
-      + (AMPLITUDE_LOW_W + 1)'(increment_q[AMPLITUDE_LOW_W-1:0]);
-  assign amplitude_high_i = amplitude_i[apply_high_slot][AMPLITUDE_W-1:AMPLITUDE_LOW_W];
-  assign amplitude_high_q = amplitude_q[apply_high_slot][AMPLITUDE_W-1:AMPLITUDE_LOW_W];
+  assign amplitude_low_sum_i = (AMPLITUDE_LOW_W + 1)'(amplitude_operand_i[AMPLITUDE_LOW_W-1:0])
+      + (AMPLITUDE_LOW_W + 1)'(increment_low_i);
+  assign amplitude_low_sum_q = (AMPLITUDE_LOW_W + 1)'(amplitude_operand_q[AMPLITUDE_LOW_W-1:0])
+      + (AMPLITUDE_LOW_W + 1)'(increment_low_q);
   assign amplitude_high_sum_i = add_high(amplitude_high_i, increment_high_i, amplitude_carry_i);
   assign amplitude_high_sum_q = add_high(amplitude_high_q, increment_high_q, amplitude_carry_q);
 
   always_ff @(posedge clk) begin
     addend_high       <= frequency_addend[PHASE_W-1:PHASE_LOW_W];
     addend_carry      <= frequency_low_sum[PHASE_LOW_W];
-    increment_high_i  <= increment_i[INCREMENT_W-1:AMPLITUDE_LOW_W];
-    increment_high_q  <= increment_q[INCREMENT_W-1:AMPLITUDE_LOW_W];
+    increment_high_i  <= add_increment(error_high_cosine_i, error_high_sine_i, error_carry_i);
+    increment_high_q  <= add_increment(error_high_cosine_q, error_high_sine_q, error_carry_q);
     amplitude_carry_i <= amplitude_low_sum_i[AMPLITUDE_LOW_W];
     amplitude_carry_q <= amplitude_low_sum_q[AMPLITUDE_LOW_W];
+    amplitude_high_i  <= amplitude_operand_i[AMPLITUDE_W-1:AMPLITUDE_LOW_W];
+    amplitude_high_q  <= amplitude_operand_q[AMPLITUDE_W-1:AMPLITUDE_LOW_W];
   end
 
   always_ff @(posedge clk) begin
@@ -429,24 +506,32 @@ module kg_mitig_notch
         amplitude_q[notch] <= '0;
         frequency[notch]   <= FREQUENCY_START[notch];
       end else begin
-        if (apply && apply_slot == notch[0] && enable_setting[notch]) begin
+        if (amplitude_i_low_write[notch]) begin
           amplitude_i[notch][AMPLITUDE_LOW_W-1:0] <= amplitude_low_sum_i[AMPLITUDE_LOW_W-1:0];
+        end
+        if (amplitude_q_low_write[notch]) begin
           amplitude_q[notch][AMPLITUDE_LOW_W-1:0] <= amplitude_low_sum_q[AMPLITUDE_LOW_W-1:0];
+        end
+        if (frequency_low_write[notch]) begin
           frequency[notch][PHASE_LOW_W-1:0] <= frequency_low_sum[PHASE_LOW_W-1:0];
         end
-        if (apply_high && apply_high_slot == notch[0] && enable_setting[notch]) begin
+        if (amplitude_i_high_write[notch]) begin
           if (overflow(amplitude_high_sum_i)) begin
             amplitude_i[notch] <= saturated(amplitude_high_sum_i);
           end else begin
             amplitude_i[notch][AMPLITUDE_W-1:AMPLITUDE_LOW_W] <=
                 amplitude_high_sum_i[AMPLITUDE_HIGH_W-1:0];
           end
+        end
+        if (amplitude_q_high_write[notch]) begin
           if (overflow(amplitude_high_sum_q)) begin
             amplitude_q[notch] <= saturated(amplitude_high_sum_q);
           end else begin
             amplitude_q[notch][AMPLITUDE_W-1:AMPLITUDE_LOW_W] <=
                 amplitude_high_sum_q[AMPLITUDE_HIGH_W-1:0];
           end
+        end
+        if (frequency_high_write[notch]) begin
           frequency[notch][PHASE_W-1:PHASE_LOW_W] <= frequency[notch][PHASE_W-1:PHASE_LOW_W]
               + addend_high + PHASE_HIGH_W'(addend_carry);
         end
@@ -531,14 +616,13 @@ module kg_mitig_notch
   logic          round_slot;
   logic          round_step;
 
-  assign tone_slot = step_q[STEP_TONE+1];
-
-  always_ff @(posedge clk) begin
-    estimate_i  <= estimate_t'(amplitude_i[tone_slot] >>> ESTIMATE_SHIFT);
-    estimate_q  <= estimate_t'(amplitude_q[tone_slot] >>> ESTIMATE_SHIFT);
-    tone_cosine <= cosine[tone_slot];
-    tone_sine   <= sine[tone_slot];
-  end
+  // The products register their operands at step 7 (notch 0) and step 8
+  // (notch 1).
+  assign tone_slot   = step_q[STEP_TONE+1];
+  assign estimate_i  = estimate_t'(amplitude_i[tone_slot] >>> ESTIMATE_SHIFT);
+  assign estimate_q  = estimate_t'(amplitude_q[tone_slot] >>> ESTIMATE_SHIFT);
+  assign tone_cosine = cosine[tone_slot];
+  assign tone_sine   = sine[tone_slot];
 
   kg_mitig_notch_product #(
       .A_W     (ESTIMATE_W),

@@ -1,5 +1,5 @@
 // ============================================================================
-// kg_mitig_notch_product.sv : two-stage signed multiply for the notches
+// kg_mitig_notch_product.sv : signed multiply for the notches
 // ============================================================================
 
 module kg_mitig_notch_product #(
@@ -46,7 +46,27 @@ module kg_mitig_notch_product #(
   assign b_slice[B_SLICES-1] = b_slice_t'($signed(b[B_W-1-:B_TOP_W]));
 
   // ==========================================================================
-  // Stage 1: partial products of the slices
+  // Stage 1: operand copies
+  // ==========================================================================
+
+  // Every partial product takes its operands from registers of its own, so
+  // that no operand bit drives more than one slice of the array.
+  (* keep = "true" *)
+  a_slice_t a_copy[A_SLICES][B_SLICES];
+  (* keep = "true" *)
+  b_slice_t b_copy[A_SLICES][B_SLICES];
+
+  always_ff @(posedge clk) begin
+    for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
+      for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
+        a_copy[slice_a][slice_b] <= a_slice[slice_a];
+        b_copy[slice_a][slice_b] <= b_slice[slice_b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: partial products of the slices
   // ==========================================================================
 
   partial_t partial[A_SLICES][B_SLICES];
@@ -54,13 +74,14 @@ module kg_mitig_notch_product #(
   always_ff @(posedge clk) begin
     for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
       for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
-        partial[slice_a][slice_b] <= partial_t'(a_slice[slice_a]) * partial_t'(b_slice[slice_b]);
+        partial[slice_a][slice_b] <= partial_t'(a_copy[slice_a][slice_b])
+            * partial_t'(b_copy[slice_a][slice_b]);
       end
     end
   end
 
   // ==========================================================================
-  // Stage 2: sum of the shifted partial products
+  // Stage 3: sum of the shifted partial products
   // ==========================================================================
 
   product_t sum;
