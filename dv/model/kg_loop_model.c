@@ -113,6 +113,7 @@ static struct {
     double       carrier_error_worst;
     double       code_error_worst;
     int          clamps[3];
+    int          saturations[3];
 } loop;
 
 /* ==========================================================================
@@ -141,6 +142,13 @@ static int64_t wrap_bits(int64_t a, int bits)
 static int64_t clamp64(int64_t a, int64_t low, int64_t high)
 {
     return a < low ? low : (a > high ? high : a);
+}
+
+static int64_t saturate_bits(int64_t a, int bits)
+{
+    int64_t high = ((int64_t)1 << (bits - 1)) - 1;
+
+    return clamp64(a, -high - 1, high);
 }
 
 static int bit_length(uint64_t a)
@@ -398,8 +406,8 @@ static void start_set_up(kgl_state_t *s, const uint32_t *config, const uint32_t 
     s->mode = (int)((config[WORD_CTRL] >> 7) & 3u);
     s->mode_epoch = words[2] - 1u;
 
-    s->v = wrap_bits((int64_t)carrier_rate * 65536, 48);
-    s->c = wrap_bits((int64_t)code_rate * 65536 - aiding_product(s->aiding, carrier_rate), 48);
+    s->v = (int64_t)carrier_rate * 65536;
+    s->c = saturate_bits((int64_t)code_rate * 65536 - aiding_product(s->aiding, carrier_rate), 48);
     s->m = PHASE_LOCK_START;
     s->k = s->tong & 0xFFu;
     s->d_ve = (int16_t)(config[WORD_TAPS_EARLY] & 0xFFFFu);
@@ -415,11 +423,16 @@ static void status_apply(kgl_state_t *s, const uint32_t *words, unsigned argumen
 
     switch (opcode) {
     case CMD_CARRIER_RATE:
-        s->v = wrap_bits((int64_t)(int32_t)low * 65536, 48);
+        s->v = (int64_t)(int32_t)low * 65536;
         s->a = 0;
+        s->carrier_command_valid = 1;
+        s->carrier_command_epoch = words[2];
         break;
     case CMD_CODE_RATE:
-        s->c = wrap_bits((int64_t)low * 65536 - aiding_product(s->aiding, floor_shift(s->v, 16)), 48);
+        s->c = saturate_bits((int64_t)low * 65536 - aiding_product(s->aiding, floor_shift(s->v, 16)),
+                             48);
+        s->code_command_valid = 1;
+        s->code_command_epoch = words[2];
         break;
     case CMD_TAP_OFFSETS:
         s->d_ve = (int16_t)(low & 0xFFFFu);
@@ -508,7 +521,7 @@ static void cn0_window(kgl_state_t *s, const uint32_t *entry, uint64_t prompt, d
     int64_t difference;
 
     if (s->wc == 0) {
-        int g = bit_length(prompt) - 10;
+        int g = bit_length(prompt) - 8;
         s->g = g > 0 ? (unsigned)g : 0;
         s->dm2 = 0.0;
         s->dm4 = 0.0;
@@ -674,18 +687,23 @@ static void dump_process(kgl_state_t *s, uint32_t *words, int record)
         int64_t a_before = s->a;
         int64_t v_before = s->v;
         int64_t c_before = s->c;
+        int64_t sums[3];
         int64_t o;
         int64_t u;
         int64_t carrier;
         int64_t code;
 
-        /* Carrier and code filters */
-        s->a = wrap_bits(s->a + coefficient(entry[BW_K3], phi) + coefficient(entry[BW_F2], f), 48);
-        s->v = wrap_bits(s->v + s->a + coefficient(entry[BW_K2], phi) + coefficient(entry[BW_F1], f), 48);
-        o = wrap_bits(s->v + coefficient(entry[BW_K1], phi), 48);
+        /* Carrier and code filters. The accumulators saturate, o and u are
+         * exact. */
+        sums[0] = s->a + coefficient(entry[BW_K3], phi) + coefficient(entry[BW_F2], f);
+        s->a = saturate_bits(sums[0], 48);
+        sums[1] = s->v + s->a + coefficient(entry[BW_K2], phi) + coefficient(entry[BW_F1], f);
+        s->v = saturate_bits(sums[1], 48);
+        o = s->v + coefficient(entry[BW_K1], phi);
         carrier = clamp64(floor_shift(o + 32768, 16), -2147483648LL, 2147483647LL);
-        s->c = wrap_bits(s->c - coefficient(entry[BW_D2], dll), 48);
-        u = wrap_bits(s->c - coefficient(entry[BW_D1], dll) + aiding_product(s->aiding, carrier), 48);
+        sums[2] = s->c - coefficient(entry[BW_D2], dll);
+        s->c = saturate_bits(sums[2], 48);
+        u = s->c - coefficient(entry[BW_D1], dll) + aiding_product(s->aiding, carrier);
         code = clamp64(floor_shift(u + 32768, 16), 0, band_max_rate[s->band]);
         update.rates = 1;
         update.carrier_rate = (int32_t)carrier;
@@ -694,6 +712,9 @@ static void dump_process(kgl_state_t *s, uint32_t *words, int record)
             loop.clamps[0] += carrier != floor_shift(o + 32768, 16);
             loop.clamps[1] += code == band_max_rate[s->band] && code != floor_shift(u + 32768, 16);
             loop.clamps[2] += code == 0 && floor_shift(u + 32768, 16) < 0;
+            loop.saturations[0] += sums[0] != s->a;
+            loop.saturations[1] += sums[1] != s->v;
+            loop.saturations[2] += sums[2] != s->c;
         }
 
         if (record)
@@ -781,6 +802,7 @@ void kgl_reset(void)
     loop.carrier_error_worst = 0.0;
     loop.code_error_worst = 0.0;
     memset(loop.clamps, 0, sizeof(loop.clamps));
+    memset(loop.saturations, 0, sizeof(loop.saturations));
 }
 
 void kgl_bw_write(int entry, int word, unsigned value)
@@ -832,6 +854,8 @@ unsigned kgl_boundary(kgl_state_t *state, uint32_t epoch, int *have_code_rate,
 {
     kgl_update_t *update;
     unsigned flags = 0;
+    int carrier_held;
+    int code_held;
     int mode;
 
     model_init();
@@ -841,13 +865,20 @@ unsigned kgl_boundary(kgl_state_t *state, uint32_t epoch, int *have_code_rate,
     update = pending_find(state, epoch);
     if (!update)
         return 0;
+
+    /* A rate command applied at the epoch before keeps its type's loop
+     * rate out of this one, because that loop rate was worked out before
+     * the command reached the loop state. */
+    carrier_held = state->carrier_command_valid && state->carrier_command_epoch + 1u == epoch;
+    code_held = state->code_command_valid && state->code_command_epoch + 1u == epoch;
+
     if (mode == KGL_MODE_TRACKING || mode == KGL_MODE_TONG) {
-        if (update->rates && !*have_code_rate) {
+        if (update->rates && !*have_code_rate && !code_held) {
             *have_code_rate = 1;
             *code_rate = update->code_rate;
             flags |= KGL_FLAG_LOOP;
         }
-        if (update->rates && !*have_carrier_rate) {
+        if (update->rates && !*have_carrier_rate && !carrier_held) {
             *have_carrier_rate = 1;
             *carrier_rate = (uint32_t)update->carrier_rate;
             flags |= KGL_FLAG_LOOP;
@@ -976,4 +1007,11 @@ void kgl_clamp_counts(int *carrier, int *code_high, int *code_low)
     *carrier = loop.clamps[0];
     *code_high = loop.clamps[1];
     *code_low = loop.clamps[2];
+}
+
+void kgl_saturation_counts(int *a, int *v, int *c)
+{
+    *a = loop.saturations[0];
+    *v = loop.saturations[1];
+    *c = loop.saturations[2];
 }

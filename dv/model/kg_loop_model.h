@@ -100,6 +100,12 @@ typedef struct {
     int          phase_lock;
     int          cn0_lock;
 
+    /* Epochs of the newest applied CARRIER_RATE and CODE_RATE commands */
+    int          carrier_command_valid;
+    uint32_t     carrier_command_epoch;
+    int          code_command_valid;
+    uint32_t     code_command_epoch;
+
     kgl_update_t pending[KGL_PENDING];
 
     /* Double-precision path */
@@ -197,6 +203,9 @@ void kgl_rate_error_worst(double *carrier_hz, double *code_hz);
 /* Loop updates whose carrier rate was clamped, and whose code rate was
  * clamped to the sub-band's largest or to 0 */
 void kgl_clamp_counts(int *carrier, int *code_high, int *code_low);
+
+/* Loop updates in which a, v or c was held at its 48-bit limit */
+void kgl_saturation_counts(int *a, int *v, int *c);
 
 #ifdef __cplusplus
 }

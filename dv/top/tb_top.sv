@@ -438,6 +438,8 @@ module tb_top;
   `include "top_channel_start_lanes.svh"
   `include "top_channel_rate_split.svh"
   `include "top_channel_slew_wrap.svh"
+  `include "top_channel_slew_fraction.svh"
+  `include "top_channel_near_commands.svh"
   `include "top_channel_deadline.svh"
   `include "top_channel_queue_retire.svh"
   `include "top_channel_prompt_accuracy.svh"
@@ -449,6 +451,7 @@ module tb_top;
   `include "top_acq_firmware.svh"
   `include "top_acq_search.svh"
   `include "top_acq_snapshot.svh"
+  `include "top_acq_snapshot_loads.svh"
   `include "top_acq_throughput.svh"
   `include "top_acq_errors.svh"
   `include "top_acq_resets.svh"
@@ -456,6 +459,7 @@ module tb_top;
   `include "top_acq_occupancy.svh"
   `include "top_ring_error.svh"
   `include "top_ring_full.svh"
+  `include "top_ring_full_error.svh"
   `include "top_queue_full.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
@@ -463,6 +467,8 @@ module tb_top;
   `include "top_time_tic_common.svh"
   `include "top_time_tic_start_stop.svh"
   `include "top_time_tic_periodic.svh"
+  `include "top_time_tic_closed.svh"
+  `include "top_time_tic_overrun.svh"
   `include "top_time_tic_mid_block.svh"
   `include "top_time_event.svh"
   `include "top_time_pps.svh"
@@ -494,6 +500,8 @@ module tb_top;
       "top_channel_start_lanes": test_channel_start_lanes();
       "top_channel_rate_split": test_channel_rate_split();
       "top_channel_slew_wrap": test_channel_slew_wrap();
+      "top_channel_slew_fraction": test_channel_slew_fraction();
+      "top_channel_near_commands": test_channel_near_commands();
       "top_channel_deadline": test_channel_deadline();
       "top_channel_queue_retire": test_channel_queue_retire();
       "top_channel_prompt_accuracy": test_channel_prompt_accuracy();
@@ -505,6 +513,7 @@ module tb_top;
       "top_acq_search_l1": test_acq_search_l1();
       "top_acq_search_g1": test_acq_search_g1();
       "top_acq_raw_capture": test_acq_raw_capture();
+      "top_acq_snapshot_loads": test_acq_snapshot_loads();
       "top_acq_throughput": test_acq_throughput();
       "top_acq_errors": test_acq_errors();
       "top_acq_resets": test_acq_resets();
@@ -512,12 +521,15 @@ module tb_top;
       "top_acq_occupancy": test_acq_occupancy();
       "top_ring_error": test_ring_error();
       "top_ring_full": test_ring_full();
+      "top_ring_full_error": test_ring_full_error();
       "top_queue_full": test_queue_full();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
       "top_time_tic_stop_pending": test_time_tic_start_stop(1'b1);
       "top_time_tic_periodic": test_time_tic_periodic();
+      "top_time_tic_closed": test_time_tic_closed();
+      "top_time_tic_overrun": test_time_tic_overrun();
       "top_time_tic_mid_block": test_time_tic_mid_block();
       "top_time_event": test_time_event();
       "top_time_pps": test_time_pps();

@@ -535,11 +535,15 @@ endfunction
 `include "top_loop_mid_group.svh"
 `include "top_loop_occupancy.svh"
 `include "top_loop_reset.svh"
+`include "top_loop_rate_command.svh"
+`include "top_loop_code_limit.svh"
+`include "top_loop_tong_fraction.svh"
 
 function automatic bit is_loop_test(input string name);
   case (name)
     "top_loop_pull_in", "top_loop_cn0_steps", "top_loop_bump", "top_loop_tong",
-    "top_stage_merge", "top_loop_mid_group", "top_loop_occupancy", "top_loop_reset":
+    "top_stage_merge", "top_loop_mid_group", "top_loop_occupancy", "top_loop_reset",
+    "top_loop_rate_command", "top_loop_code_limit", "top_loop_tong_fraction":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -547,13 +551,16 @@ endfunction
 
 task automatic run_loop_test(input string name);
   case (name)
-    "top_loop_pull_in":   test_loop_pull_in();
-    "top_loop_cn0_steps": test_loop_cn0_steps();
-    "top_loop_bump":      test_loop_bump();
-    "top_loop_tong":      test_loop_tong();
-    "top_stage_merge":    test_stage_merge();
-    "top_loop_mid_group": test_loop_mid_group();
-    "top_loop_occupancy": test_loop_occupancy();
-    default:              test_loop_reset();
+    "top_loop_pull_in":       test_loop_pull_in();
+    "top_loop_cn0_steps":     test_loop_cn0_steps();
+    "top_loop_bump":          test_loop_bump();
+    "top_loop_tong":          test_loop_tong();
+    "top_stage_merge":        test_stage_merge();
+    "top_loop_mid_group":     test_loop_mid_group();
+    "top_loop_occupancy":     test_loop_occupancy();
+    "top_loop_rate_command":  test_loop_rate_command();
+    "top_loop_code_limit":    test_loop_code_limit();
+    "top_loop_tong_fraction": test_loop_tong_fraction();
+    default:                  test_loop_reset();
   endcase
 endtask

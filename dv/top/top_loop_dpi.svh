@@ -85,3 +85,9 @@ import "DPI-C" function void kgl_clamp_counts(
   output int code_high,
   output int code_low
 );
+
+import "DPI-C" function void kgl_saturation_counts(
+  output int a,
+  output int v,
+  output int c
+);

@@ -42,8 +42,7 @@ task automatic test_loop_mid_group();
     words[LOOP_CH_AIDING] = $urandom_range(32'h0100_0000);
 
     // The last channel runs near the largest carrier rate, where the 48-bit
-    // carrier accumulators wrap. Its code rate stays below 0.5 chip per
-    // sample, because the code accumulators wrap there too.
+    // carrier accumulators saturate
     if (channel == GROUP_CHANNELS - 1) begin
       words[CH_START_CODE_RATE] = 32'h7F00_0000;
       words[CH_START_CARRIER_RATE] = 32'h7FFF_F000;
