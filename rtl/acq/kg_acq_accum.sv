@@ -81,9 +81,11 @@ module kg_acq_accum
   stage_t              stage2_q;
   stage_t              stage3_q;
   stage_t              stage4_q;
+  stage_t              stage5_q;
+  stage_t              stage6_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The last stage no longer needs the accumulate flag
-  stage_t              stage5_q;
+  stage_t              stage7_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -96,7 +98,7 @@ module kg_acq_accum
 
   assign take = (state_q == STATE_RUN) && in_valid && !in_train;
   assign pipe_empty = !(stage1_q.valid || stage2_q.valid || stage3_q.valid || stage4_q.valid ||
-      stage5_q.valid);
+      stage5_q.valid || stage6_q.valid || stage7_q.valid);
   assign advance = take || (state_q == STATE_SCAN) || (state_q == STATE_FLUSH);
   assign busy = (state_q != STATE_IDLE);
 
@@ -189,42 +191,115 @@ module kg_acq_accum
   // ==========================================================================
 
   // Pair t sits in bank t[0] at word t >> 1. The write trails the read by
-  // five frame cycles, an odd distance, so in every advance the read and the
+  // seven frame cycles, an odd distance, so in every advance the read and the
   // write fall in different banks and each bank needs only one port.
   logic        [1:0]                bank_read;
   logic        [1:0]                bank_write;
   logic        [1:0]                bank_enable;
   bank_addr_t  [1:0]                bank_addr;
   logic        [1:0][2*POWER_W-1:0] bank_rdata;
-  power_pair_t                      value5_q;
+  power_pair_t                      value7_q;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       bank_read[bank] = advance && entry.valid && (entry.accumulate || entry.scan) &&
           (entry.pair[0] == 1'(bank));
-      bank_write[bank] = advance && stage5_q.valid && stage5_q.write &&
-          (stage5_q.pair[0] == 1'(bank));
+      bank_write[bank] = advance && stage7_q.valid && stage7_q.write &&
+          (stage7_q.pair[0] == 1'(bank));
       bank_enable[bank] = bank_read[bank] || bank_write[bank];
-      bank_addr[bank] = bank_write[bank] ? stage5_q.pair[BANK_ADDR_W:1] : entry.pair[BANK_ADDR_W:1];
+      bank_addr[bank] = bank_write[bank] ? stage7_q.pair[BANK_ADDR_W:1] : entry.pair[BANK_ADDR_W:1];
     end
   end
 
+  // Each bank is split into groups of at most 2,048 words (eight macros).
+  // Each group registers the access in copies of its own, which carry
+  // dont_touch so that synthesis keeps them apart, because one flop would
+  // otherwise drive the pins of every macro. The register adds a cycle, so a
+  // read made in one advance is taken two advances later.
+  localparam int GROUP_DEPTH_MAX = 2048;
+  localparam int GROUP_DEPTH = (BANK_DEPTH > GROUP_DEPTH_MAX) ? GROUP_DEPTH_MAX : BANK_DEPTH;
+  localparam int GROUP_ADDR_W = $clog2(GROUP_DEPTH);
+  localparam int GROUPS = BANK_DEPTH / GROUP_DEPTH;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
-    kg_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(2 * POWER_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (bank_enable[bank]),
-        .we   (bank_write[bank]),
-        .addr (bank_addr[bank]),
-        .wdata(value5_q),
-        .rdata(bank_rdata[bank])
-    );
+    logic [  GROUP_W-1:0] group;
+    logic [2*POWER_W-1:0] group_rdata[GROUPS];
+
+    if (GROUPS > 1) begin : gen_group_decode
+      assign group = bank_addr[bank][BANK_ADDR_W-1:GROUP_ADDR_W];
+    end else begin : gen_single_group
+      assign group = '0;
+    end
+
+    for (genvar index = 0; index < GROUPS; index++) begin : gen_group
+      (* dont_touch = "true" *) logic enable_q;
+      (* dont_touch = "true" *) logic write_q;
+      (* dont_touch = "true" *) logic [GROUP_ADDR_W-1:0] address_q;
+      (* dont_touch = "true" *) logic [2*POWER_W-1:0] wdata_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          enable_q <= 1'b0;
+        end else begin
+          enable_q <= bank_enable[bank] && (group == GROUP_W'(index));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (bank_enable[bank]) begin
+          write_q   <= bank_write[bank];
+          address_q <= bank_addr[bank][GROUP_ADDR_W-1:0];
+        end
+        if (bank_write[bank]) begin
+          wdata_q <= value7_q;
+        end
+      end
+
+      kg_ram_sp #(
+          .DEPTH(GROUP_DEPTH),
+          .WIDTH(2 * POWER_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (enable_q),
+          .we   (write_q),
+          .addr (address_q),
+          .wdata(wdata_q),
+          .rdata(group_rdata[index])
+      );
+    end
+
+    // Group select, following the last read
+    if (GROUPS > 1) begin : gen_read_select
+      logic               read_issued_q;
+      logic [GROUP_W-1:0] request_group_q;
+      logic [GROUP_W-1:0] read_group_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          read_issued_q <= 1'b0;
+        end else begin
+          read_issued_q <= bank_read[bank];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (bank_read[bank]) begin
+          request_group_q <= group;
+        end
+        if (read_issued_q) begin
+          read_group_q <= request_group_q;
+        end
+      end
+
+      assign bank_rdata[bank] = group_rdata[read_group_q];
+    end else begin : gen_single_read
+      assign bank_rdata[bank] = group_rdata[0];
+    end
   end
 
   // ==========================================================================
-  // Stage 1 to 2: frame alignment and read data
+  // Stage 1 to 2: frame alignment
   // ==========================================================================
 
   stage_t                      stage1_aligned;
@@ -237,7 +312,6 @@ module kg_acq_accum
   logic        [ACQ_EXP_W-1:0] frame_exponent_q;
   power_pair_t                 power1_q;
   power_pair_t                 power2_q;
-  power_pair_t                 old2_q;
   shift_t                      shift_old2_q;
   shift_t                      shift_new2_q;
 
@@ -282,7 +356,6 @@ module kg_acq_accum
     if (advance) begin
       power1_q          <= in_power;
       power2_q          <= power1_q;
-      old2_q            <= bank_rdata[stage1_q.pair[0]];
       shift_old2_q      <= shift_old_next;
       shift_new2_q      <= shift_new_next;
       frame_exponent_q  <= exponent_next;
@@ -302,43 +375,89 @@ module kg_acq_accum
       stage3_q <= '0;
       stage4_q <= '0;
       stage5_q <= '0;
+      stage6_q <= '0;
+      stage7_q <= '0;
     end else if (advance) begin
       stage1_q <= entry;
       stage2_q <= stage1_aligned;
       stage3_q <= stage2_q;
       stage4_q <= stage3_q;
       stage5_q <= stage4_q;
+      stage6_q <= stage5_q;
+      stage7_q <= stage6_q;
     end
   end
 
   // ==========================================================================
-  // Stage 3 to 5: align, add, saturate
+  // Stage 3 to 7: align, add, saturate, compare
   // ==========================================================================
+
+  // The add is carry-split over stages 4 and 5. The peak unit takes the
+  // larger cell of a pair, so the compare of the saturated sums is made here
+  // in halves over stages 6 and 7.
+  localparam int LOW_W = POWER_W / 2;
+  localparam int HIGH_W = POWER_W - LOW_W;
 
   function automatic power_t shift_down(input power_t value, input shift_t amount);
     return (amount >= SHIFT_ZERO) ? '0 : value >> amount[SHIFT_W-2:0];
   endfunction
 
-  power_pair_t                  old_aligned3_q;
-  power_pair_t                  new_aligned3_q;
-  power_pair_t                  old3_q;
-  logic        [1:0][POWER_W:0] sum4_q;
-  power_pair_t                  old4_q;
-  power_pair_t                  old5_q;
-  logic        [1:0]            clipped5_q;
+  power_pair_t                   old2;
+  power_pair_t                   old_aligned3_q;
+  power_pair_t                   new_aligned3_q;
+  power_pair_t                   old3_q;
+  logic        [1:0][   LOW_W:0] sum_low4_q;
+  logic        [1:0][HIGH_W-1:0] old_high4_q;
+  logic        [1:0][HIGH_W-1:0] new_high4_q;
+  power_pair_t                   old4_q;
+  logic        [1:0][ POWER_W:0] sum5_q;
+  power_pair_t                   old5_q;
+  power_pair_t                   value5;
+  power_pair_t                   value6_q;
+  logic        [1:0]             clipped6_q;
+  logic                          high_greater6_q;
+  logic                          high_equal6_q;
+  logic                          low_greater6_q;
+  power_pair_t                   old6_q;
+  logic        [1:0]             clipped7_q;
+  logic                          odd_larger7_q;
+  power_pair_t                   old7_q;
+
+  assign old2 = bank_rdata[stage2_q.pair[0]];
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      value5[lane] = sum5_q[lane][POWER_W] ? '1 : sum5_q[lane][POWER_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int lane = 0; lane < 2; lane++) begin
-        old_aligned3_q[lane] <= stage2_q.accumulate ? shift_down(old2_q[lane], shift_old2_q) : '0;
+        old_aligned3_q[lane] <= stage2_q.accumulate ? shift_down(old2[lane], shift_old2_q) : '0;
         new_aligned3_q[lane] <= shift_down(power2_q[lane], shift_new2_q);
-        sum4_q[lane]         <= {1'b0, old_aligned3_q[lane]} + {1'b0, new_aligned3_q[lane]};
-        value5_q[lane]       <= sum4_q[lane][POWER_W] ? '1 : sum4_q[lane][POWER_W-1:0];
-        clipped5_q[lane]     <= sum4_q[lane][POWER_W];
+        sum_low4_q[lane] <= {1'b0, old_aligned3_q[lane][LOW_W-1:0]} +
+            {1'b0, new_aligned3_q[lane][LOW_W-1:0]};
+        old_high4_q[lane] <= old_aligned3_q[lane][POWER_W-1:LOW_W];
+        new_high4_q[lane] <= new_aligned3_q[lane][POWER_W-1:LOW_W];
+        sum5_q[lane] <= {
+          ({1'b0, old_high4_q[lane]} + {1'b0, new_high4_q[lane]} + (HIGH_W + 1)'(sum_low4_q[lane][LOW_W])),
+          sum_low4_q[lane][LOW_W-1:0]
+        };
+        value6_q[lane] <= value5[lane];
+        clipped6_q[lane] <= sum5_q[lane][POWER_W];
+        value7_q[lane] <= value6_q[lane];
+        clipped7_q[lane] <= clipped6_q[lane];
       end
-      old3_q <= old2_q;
+      high_greater6_q <= value5[1][POWER_W-1:LOW_W] > value5[0][POWER_W-1:LOW_W];
+      high_equal6_q <= value5[1][POWER_W-1:LOW_W] == value5[0][POWER_W-1:LOW_W];
+      low_greater6_q <= value5[1][LOW_W-1:0] > value5[0][LOW_W-1:0];
+      odd_larger7_q <= high_greater6_q || (high_equal6_q && low_greater6_q);
+      old3_q <= old2;
       old4_q <= old3_q;
       old5_q <= old4_q;
+      old6_q <= old5_q;
+      old7_q <= old6_q;
     end
   end
 
@@ -349,32 +468,33 @@ module kg_acq_accum
   logic bin_saturated_q;
   logic bin_saturated_next;
 
-  assign bin_saturated_next = ((stage5_q.pass_first && stage5_q.bin_first) ? 1'b0 :
-      bin_saturated_q) || (|clipped5_q) || stage5_q.frame_saturated;
+  assign bin_saturated_next = ((stage7_q.pass_first && stage7_q.bin_first) ? 1'b0 :
+      bin_saturated_q) || (|clipped7_q) || stage7_q.frame_saturated;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       bin_saturated_q <= 1'b0;
-    end else if (advance && stage5_q.valid && stage5_q.write) begin
+    end else if (advance && stage7_q.valid && stage7_q.write) begin
       bin_saturated_q <= bin_saturated_next;
     end
   end
 
-  assign item_valid = advance && stage5_q.valid;
+  assign item_valid = advance && stage7_q.valid;
 
   always_comb begin
-    item            = '0;
-    item.peak       = stage5_q.peak;
-    item.scan       = stage5_q.scan;
-    item.final_scan = stage5_q.final_scan;
-    item.pass_first = stage5_q.pass_first;
-    item.pass_last  = stage5_q.pass_last;
-    item.bin        = stage5_q.bin;
-    item.pair       = stage5_q.pair;
-    item.new_value  = value5_q;
-    item.old_value  = old5_q;
-    item.exponent   = stage5_q.exponent;
-    item.saturated  = bin_saturated_next;
+    item                = '0;
+    item.peak           = stage7_q.peak;
+    item.scan           = stage7_q.scan;
+    item.final_scan     = stage7_q.final_scan;
+    item.pass_first     = stage7_q.pass_first;
+    item.pass_last      = stage7_q.pass_last;
+    item.bin            = stage7_q.bin;
+    item.pair           = stage7_q.pair;
+    item.new_value      = value7_q;
+    item.new_odd_larger = odd_larger7_q;
+    item.old_value      = old7_q;
+    item.exponent       = stage7_q.exponent;
+    item.saturated      = bin_saturated_next;
   end
 
 endmodule

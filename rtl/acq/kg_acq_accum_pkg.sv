@@ -26,9 +26,10 @@ package kg_acq_accum_pkg;
     logic [BIN_W-1:0]     bin;
     logic [PAIR_W-1:0]    pair;
     power_pair_t          new_value;
+    logic                 new_odd_larger;  // new_value[1] > new_value[0]
     power_pair_t          old_value;
     logic [ACQ_EXP_W-1:0] exponent;
-    logic                 saturated;   // bin so far, read with pass_last
+    logic                 saturated;       // bin so far, read with pass_last
   } acq_item_t;
 
   // Values of one bin, or of the best bin for the summary

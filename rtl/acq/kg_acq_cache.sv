@@ -89,17 +89,95 @@ module kg_acq_cache
   // Spectrum RAM
   // ==========================================================================
 
+  // The RAM is split into groups of at most 2,048 words (eight macros). Each
+  // group registers the access in copies of its own, which carry dont_touch
+  // so that synthesis keeps them apart, because one flop would otherwise
+  // drive the pins of every macro. The register adds a cycle, so read data
+  // follows its request by two cycles and is held until the next read.
+  localparam int GROUP_DEPTH_MAX = 2048;
+  localparam int GROUP_DEPTH = (WORDS > GROUP_DEPTH_MAX) ? GROUP_DEPTH_MAX : WORDS;
+  localparam int GROUP_ADDR_W = $clog2(GROUP_DEPTH);
+  localparam int GROUPS = WORDS / GROUP_DEPTH;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  logic                   access;
+  logic [WORD_ADDR_W-1:0] address;
+  logic [    GROUP_W-1:0] group;
+  logic [           63:0] group_read_data[GROUPS];
+
   // A search reads and a build writes, never both in one job
-  kg_ram_sp #(
-      .DEPTH(WORDS),
-      .WIDTH(64)
-  ) u_ram (
-      .clk  (clk),
-      .en   (read_enable || write_enable),
-      .we   (write_enable),
-      .addr (write_enable ? write_address : read_address),
-      .wdata(write_data),
-      .rdata(read_data)
-  );
+  assign access  = read_enable || write_enable;
+  assign address = write_enable ? write_address : read_address;
+
+  if (GROUPS > 1) begin : gen_group_decode
+    assign group = address[WORD_ADDR_W-1:GROUP_ADDR_W];
+  end else begin : gen_single_group
+    assign group = '0;
+  end
+
+  for (genvar index = 0; index < GROUPS; index++) begin : gen_group
+    (* dont_touch = "true" *) logic enable_q;
+    (* dont_touch = "true" *) logic write_q;
+    (* dont_touch = "true" *) logic [GROUP_ADDR_W-1:0] address_q;
+    (* dont_touch = "true" *) logic [63:0] write_data_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        enable_q <= 1'b0;
+      end else begin
+        enable_q <= access && (group == GROUP_W'(index));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (access) begin
+        write_q   <= write_enable;
+        address_q <= address[GROUP_ADDR_W-1:0];
+      end
+      if (write_enable) begin
+        write_data_q <= write_data;
+      end
+    end
+
+    kg_ram_sp #(
+        .DEPTH(GROUP_DEPTH),
+        .WIDTH(64)
+    ) u_ram (
+        .clk  (clk),
+        .en   (enable_q),
+        .we   (write_q),
+        .addr (address_q),
+        .wdata(write_data_q),
+        .rdata(group_read_data[index])
+    );
+  end
+
+  // Group select, following the last read
+  if (GROUPS > 1) begin : gen_read_select
+    logic               read_issued_q;
+    logic [GROUP_W-1:0] request_group_q;
+    logic [GROUP_W-1:0] read_group_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_issued_q <= 1'b0;
+      end else begin
+        read_issued_q <= read_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        request_group_q <= group;
+      end
+      if (read_issued_q) begin
+        read_group_q <= request_group_q;
+      end
+    end
+
+    assign read_data = group_read_data[read_group_q];
+  end else begin : gen_single_read
+    assign read_data = group_read_data[0];
+  end
 
 endmodule

@@ -44,6 +44,8 @@ module kg_acq_capture
   localparam int READY_W = 4;
   localparam int PACE_CYCLES = LANES_PER_WORD;
   localparam int HALF_INDEX_W = BLOCK_INDEX_W / 2;
+  localparam int FIRST_INDEX_W = HALF_INDEX_W / 2 + 1;
+  localparam int SECOND_INDEX_W = HALF_INDEX_W - FIRST_INDEX_W;
   localparam int RAW_MIDPOINT = 15;
   localparam logic [1:0] SOURCE_RAW = 2'd3;
 
@@ -274,11 +276,15 @@ module kg_acq_capture
   end
 
   // First block and block advance
+  // The increment is split in halves, the upper half taking its carry from
+  // a compare of the lower half, so that no carry runs the full width.
   always_ff @(posedge clk) begin
     if (state_q == STATE_WAIT_FIRST) begin
       block_q <= band_newest;
     end else if (check_pass) begin
-      block_q <= block_q + 1'b1;
+      block_q[HALF_INDEX_W-1:0] <= block_q[HALF_INDEX_W-1:0] + 1'b1;
+      block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] <= block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] +
+          (BLOCK_INDEX_W - HALF_INDEX_W)'(block_q[HALF_INDEX_W-1:0] == '1);
     end
   end
 
@@ -287,7 +293,8 @@ module kg_acq_capture
   // ==========================================================================
 
   // The slot was rewritten while it was read if the ring has started block
-  // k + 8. The difference of the 54-bit indices is taken in two halves.
+  // k + 8. The difference of the 54-bit indices is taken in two halves, and
+  // the verdict a cycle after the upper half.
   logic                     sample_valid_q;
   logic [BLOCK_INDEX_W-1:0] sample_writing_q;
   logic                     sample_ok_q;
@@ -295,27 +302,39 @@ module kg_acq_capture
   logic                     low_valid_q;
   logic                     low_ok_q;
   logic                     high_valid_q;
-  logic [   HALF_INDEX_W:0] low_difference;
-  logic [ HALF_INDEX_W-1:0] high_difference;
+  logic                     high_ok_q;
+  logic                     verdict_valid_q;
+  logic                     first_borrow_q;
+  logic                     first_ok_q;
+  logic [  FIRST_INDEX_W:0] first_difference;
+  logic [ SECOND_INDEX_W:0] second_difference;
+  logic                     high_same;
 
-  assign low_difference = {1'b0, sample_writing_q[HALF_INDEX_W-1:0]} -
-      {1'b0, block_q[HALF_INDEX_W-1:0]};
-  assign high_difference = sample_writing_q[BLOCK_INDEX_W-1:HALF_INDEX_W] -
-      block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] - HALF_INDEX_W'(low_borrow_q);
+  // The lower half is itself taken in two parts, in the first two cycles
+  assign first_difference = {1'b0, sample_writing_q[FIRST_INDEX_W-1:0]} -
+      {1'b0, block_q[FIRST_INDEX_W-1:0]};
+  assign second_difference = {1'b0, sample_writing_q[HALF_INDEX_W-1:FIRST_INDEX_W]} -
+      {1'b0, block_q[HALF_INDEX_W-1:FIRST_INDEX_W]} - (SECOND_INDEX_W + 1)'(first_borrow_q);
+  // The upper difference is zero exactly when the upper halves differ by
+  // the borrow, which an equality test finds without a subtractor.
+  assign high_same = sample_writing_q[BLOCK_INDEX_W-1:HALF_INDEX_W] ==
+      block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] + HALF_INDEX_W'(low_borrow_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_valid_q <= 1'b0;
-      low_valid_q    <= 1'b0;
-      high_valid_q   <= 1'b0;
-      checking_q     <= 1'b0;
+      sample_valid_q  <= 1'b0;
+      low_valid_q     <= 1'b0;
+      high_valid_q    <= 1'b0;
+      verdict_valid_q <= 1'b0;
+      checking_q      <= 1'b0;
     end else begin
       sample_valid_q <= block_last_response;
       low_valid_q    <= sample_valid_q;
       high_valid_q   <= low_valid_q;
+      verdict_valid_q <= high_valid_q;
       if (block_last_response) begin
         checking_q <= 1'b1;
-      end else if (high_valid_q) begin
+      end else if (verdict_valid_q) begin
         checking_q <= 1'b0;
       end
     end
@@ -327,16 +346,23 @@ module kg_acq_capture
       sample_writing_q <= band_writing;
     end
     if (sample_valid_q) begin
-      low_borrow_q <= low_difference[HALF_INDEX_W];
-      low_ok_q     <= sample_ok_q && low_difference[HALF_INDEX_W-1:LANE_W] == '0;
+      first_borrow_q <= first_difference[FIRST_INDEX_W];
+      first_ok_q     <= first_difference[FIRST_INDEX_W-1:LANE_W] == '0;
+    end
+    if (low_valid_q) begin
+      low_borrow_q <= second_difference[SECOND_INDEX_W];
+      low_ok_q     <= sample_ok_q && first_ok_q && second_difference[SECOND_INDEX_W-1:0] == '0;
+    end
+    if (high_valid_q) begin
+      high_ok_q <= high_same;
     end
   end
 
   logic check_ok;
 
-  assign check_ok   = low_ok_q && high_difference == '0;
-  assign check_pass = high_valid_q && check_ok;
-  assign check_fail = high_valid_q && !check_ok;
+  assign check_ok   = low_ok_q && high_ok_q;
+  assign check_pass = verdict_valid_q && check_ok;
+  assign check_fail = verdict_valid_q && !check_ok;
 
   // ==========================================================================
   // Sample serializer

@@ -142,7 +142,7 @@ module kg_acq_control_stream
   assign read_meta.train       = training_q;
   assign read_meta.tag         = training_q ? '0 : {block_q == block_last_q, block_q == '0, bin_q};
 
-  // A read returns two cycles after it is taken and the next is four cycles
+  // A read returns three cycles after it is taken and the next is four cycles
   // later, so one register carries the word's tag across.
   always_ff @(posedge clk) begin
     if (accept) begin

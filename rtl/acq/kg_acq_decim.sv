@@ -72,19 +72,45 @@ module kg_acq_decim
   // The test value is residue + 2^16 - step. An input closes its output when
   // the value is not negative, and the next value adds 2^16 - step after a
   // close and 2^16 otherwise, which keeps one add in the loop.
-  logic signed [RESIDUE_W-1:0] test_q;
-  logic                        test_closes;
+  //
+  // The value is held as an upper part, a lower part of 16 bits and the
+  // carry of the lower part not yet added to the upper one, so that no carry
+  // runs the full width in one cycle.
+  localparam int TEST_LOW_W = STEP_UNIT_BIT;
+  localparam int TEST_HIGH_W = RESIDUE_W - TEST_LOW_W;
 
-  assign test_closes = !test_q[RESIDUE_W-1];
-  assign in_closes   = test_closes;
+  logic [TEST_HIGH_W-1:0] test_high_q;
+  logic [ TEST_LOW_W-1:0] test_low_q;
+  logic                   test_carry_q;
+  logic [  RESIDUE_W-1:0] test_add;
+  logic [   TEST_LOW_W:0] test_low_sum;
+  logic [   TEST_LOW_W:0] start_low_sum;
+  logic [  RESIDUE_W-1:0] step_inverse;
+  logic                   test_closes;
+
+  // The value stays between 2^16 - step and 2^16, so the upper part plus the
+  // pending carry never wraps, and the sign needs no add.
+  assign test_closes   = !test_high_q[TEST_HIGH_W-1] || (test_carry_q && test_high_q == '1);
+  assign in_closes     = test_closes;
+
+  assign test_add      = test_closes ? close_add_q : STEP_UNIT;
+  assign test_low_sum  = {1'b0, test_low_q} + {1'b0, test_add[TEST_LOW_W-1:0]};
+  assign step_inverse  = ~RESIDUE_W'(step);
+  assign start_low_sum = {1'b0, step_inverse[TEST_LOW_W-1:0]} + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      test_q <= '0;
+      test_high_q  <= '0;
+      test_low_q   <= '0;
+      test_carry_q <= 1'b0;
     end else if (clear) begin
-      test_q <= STEP_UNIT - RESIDUE_W'(step);
+      test_high_q  <= STEP_UNIT[RESIDUE_W-1:TEST_LOW_W] + step_inverse[RESIDUE_W-1:TEST_LOW_W];
+      test_low_q   <= start_low_sum[TEST_LOW_W-1:0];
+      test_carry_q <= start_low_sum[TEST_LOW_W];
     end else if (in_valid) begin
-      test_q <= test_q + (test_closes ? close_add_q : STEP_UNIT);
+      test_high_q  <= test_high_q + test_add[RESIDUE_W-1:TEST_LOW_W] + TEST_HIGH_W'(test_carry_q);
+      test_low_q   <= test_low_sum[TEST_LOW_W-1:0];
+      test_carry_q <= test_low_sum[TEST_LOW_W];
     end
   end
 
@@ -258,12 +284,17 @@ module kg_acq_decim
   // Requantizer
   // ==========================================================================
 
-  logic signed [ACQ_SUM_W-1:0] half;
+  logic signed [ACQ_SUM_W-1:0] half_q;
   logic                        round_7;
   logic signed [ACQ_SUM_W-1:0] rounded_i_7;
   logic signed [ACQ_SUM_W-1:0] rounded_q_7;
 
-  assign half = ACQ_SUM_W'(1) <<< (shift_q - SHIFT_W'(1));
+  // The rounding constant is set up with the shift, off the adder path
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      half_q <= ACQ_SUM_W'(1) <<< (shift - SHIFT_W'(1));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -275,8 +306,8 @@ module kg_acq_decim
 
   always_ff @(posedge clk) begin
     if (dump_6) begin
-      rounded_i_7 <= dump_i_6 + half;
-      rounded_q_7 <= dump_q_6 + half;
+      rounded_i_7 <= dump_i_6 + half_q;
+      rounded_q_7 <= dump_q_6 + half_q;
     end
   end
 

@@ -17,7 +17,7 @@ module kg_acq_fft_butterfly
     input  logic      clk,
     input  logic      rst_n,
     input  logic      clear,
-    input  logic      run,
+    input  logic      run_next,
     input  fft_tag_t  in_tag,
     input  acq_pair_t in_data,
     output fft_tag_t  out_tag,
@@ -28,59 +28,52 @@ module kg_acq_fft_butterfly
   localparam int PAIR_W = $bits(acq_pair_t);
 
   // ==========================================================================
-  // Rotation
+  // Input register and rotation
   // ==========================================================================
 
   fft_tag_t  stage_tag;
   acq_pair_t stage_data;
+  logic      turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_tag <= '0;
+    end else begin
+      stage_tag <= in_tag;
+    end
+  end
 
   if (ROTATE != 0) begin : gen_rotate
-    logic      [POSITION_W-1:0] position_q;
-    logic      [POSITION_W-1:0] position;
-    logic                       turn;
-    fft_tag_t                   rotated_tag_q;
-    acq_pair_t                  rotated_q;
+    logic [POSITION_W-1:0] rotate_position_q;
+    logic [POSITION_W-1:0] rotate_position;
 
-    assign position = in_tag.first ? '0 : position_q;
-    assign turn     = position[ROTATE_BIT] && position[ROTATE_BIT-1];
+    assign rotate_position = in_tag.first ? '0 : rotate_position_q;
+    assign turn            = rotate_position[ROTATE_BIT] && rotate_position[ROTATE_BIT-1];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        position_q <= '0;
+        rotate_position_q <= '0;
       end else if (in_tag.valid) begin
-        position_q <= position + 1'b1;
+        rotate_position_q <= rotate_position + 1'b1;
       end
     end
+  end else begin : gen_no_rotate
+    assign turn = 1'b0;
+  end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        rotated_tag_q <= '0;
+  // Components never hold -32,768, so the negation is exact
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!turn) begin
+        stage_data[lane] <= in_data[lane];
+      end else if (ROTATE == 1) begin
+        stage_data[lane].i <= in_data[lane].q;
+        stage_data[lane].q <= -in_data[lane].i;
       end else begin
-        rotated_tag_q <= in_tag;
+        stage_data[lane].i <= -in_data[lane].q;
+        stage_data[lane].q <= in_data[lane].i;
       end
     end
-
-    // Components never hold -32,768, so the negation is exact
-    always_ff @(posedge clk) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (!turn) begin
-          rotated_q[lane] <= in_data[lane];
-        end else if (ROTATE == 1) begin
-          rotated_q[lane].i <= in_data[lane].q;
-          rotated_q[lane].q <= -in_data[lane].i;
-        end else begin
-          rotated_q[lane].i <= -in_data[lane].q;
-          rotated_q[lane].q <= in_data[lane].i;
-        end
-      end
-    end
-
-    assign stage_tag  = rotated_tag_q;
-    assign stage_data = rotated_q;
-
-  end else begin : gen_direct
-    assign stage_tag  = in_tag;
-    assign stage_data = in_data;
   end
 
   // ==========================================================================
@@ -93,17 +86,26 @@ module kg_acq_fft_butterfly
   logic                  active;
   logic                  combine;
 
+  // The mode of a frame is set from the tag at the input register, so that
+  // it and the delay enable are registers. The enable fans out to every
+  // pointer, input register and row of the delay line.
+  logic                  active_next;
+  logic                  enable_q;
+
+  assign active_next = (!clear && in_tag.valid && in_tag.first) ?
+      (in_tag.size_log2 >= ACQ_SIZE_W'(ACTIVE_MIN_LOG2)) : active_q;
+  assign active = active_q;
   assign position = stage_tag.first ? '0 : position_q;
-  assign active   = (stage_tag.valid && stage_tag.first)
-                  ? (stage_tag.size_log2 >= ACQ_SIZE_W'(ACTIVE_MIN_LOG2)) : active_q;
   assign combine = stage_tag.valid && active && position[DELAY_LOG2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       position_q <= '0;
       active_q   <= 1'b0;
+      enable_q   <= 1'b0;
     end else begin
-      active_q <= active;
+      active_q <= active_next;
+      enable_q <= run_next && active_next;
       if (stage_tag.valid) begin
         position_q <= position + 1'b1;
       end
@@ -161,7 +163,7 @@ module kg_acq_fft_butterfly
   ) u_delay (
       .clk     (clk),
       .rst_n   (rst_n),
-      .enable  (run && active),
+      .enable  (enable_q),
       .in_data (feedback_in),
       .out_data(feedback_out)
   );

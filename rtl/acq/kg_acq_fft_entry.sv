@@ -14,7 +14,7 @@ module kg_acq_fft_entry
     output fft_tag_t            out_tag,
     output acq_pair_t           out_data,
     output logic                idle,
-    output logic                run
+    output logic                run_next   // a frame is in the transform next cycle
 );
 
   localparam int FRAMES_W = 3;
@@ -65,18 +65,21 @@ module kg_acq_fft_entry
   // ==========================================================================
 
   logic [FRAMES_W-1:0] frames_q;
+  logic [FRAMES_W-1:0] frames_next;
+
+  assign frames_next = frames_q + FRAMES_W'(accept && in.first) - FRAMES_W'(leaving);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       frames_q <= '0;
     end else begin
-      frames_q <= frames_q + FRAMES_W'(accept && in.first) - FRAMES_W'(leaving);
+      frames_q <= frames_next;
     end
   end
 
   assign out_tag  = tag_q;
   assign out_data = data_q;
   assign idle     = (frames_q == '0);
-  assign run      = (frames_q != '0);
+  assign run_next = !clear && (frames_next != '0);
 
 endmodule

@@ -34,7 +34,7 @@ module kg_acq_fft_forward
   acq_pair_t pair_data  [PAIRS+1];
   fft_tag_t  final_tag;
   acq_pair_t final_data;
-  logic      run;
+  logic      run_next;
 
   kg_acq_fft_entry u_entry (
       .clk     (clk),
@@ -45,7 +45,7 @@ module kg_acq_fft_forward
       .out_tag (pair_tag[PAIRS]),
       .out_data(pair_data[PAIRS]),
       .idle    (idle),
-      .run     (run)
+      .run_next(run_next)
   );
 
   // ==========================================================================
@@ -83,7 +83,7 @@ module kg_acq_fft_forward
           .clk     (clk),
           .rst_n   (rst_n),
           .clear   (clear),
-          .run     (run),
+          .run_next(run_next),
           .in_tag  (scaled_tag),
           .in_data (scaled_data),
           .out_tag (odd_tag),
@@ -104,7 +104,7 @@ module kg_acq_fft_forward
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (clear),
-        .run     (run),
+        .run_next(run_next),
         .in_tag  (odd_tag),
         .in_data (odd_data),
         .out_tag (even_tag),

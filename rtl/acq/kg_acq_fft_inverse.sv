@@ -31,7 +31,7 @@ module kg_acq_fft_inverse
 
   fft_tag_t  entry_tag;
   acq_pair_t entry_data;
-  logic      run;
+  logic      run_next;
 
   // Index 0 is the output of the cross stage, and index g + 1 that of pair g
   fft_tag_t  pair_tag   [PAIRS+1];
@@ -46,7 +46,7 @@ module kg_acq_fft_inverse
       .out_tag (entry_tag),
       .out_data(entry_data),
       .idle    (idle),
-      .run     (run)
+      .run_next(run_next)
   );
 
   // ==========================================================================
@@ -147,7 +147,7 @@ module kg_acq_fft_inverse
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (clear),
-        .run     (run),
+        .run_next(run_next),
         .in_tag  (turned_tag),
         .in_data (turned_data),
         .out_tag (even_tag),
@@ -165,7 +165,7 @@ module kg_acq_fft_inverse
           .clk     (clk),
           .rst_n   (rst_n),
           .clear   (clear),
-          .run     (run),
+          .run_next(run_next),
           .in_tag  (even_tag),
           .in_data (even_data),
           .out_tag (pair_tag[g+1]),

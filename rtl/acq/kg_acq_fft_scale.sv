@@ -92,6 +92,7 @@ module kg_acq_fft_scale
   acq_pair_t                     data_2_q;
   logic                          active_1_q;
   logic signed [   CHOICE_W-1:0] choice;
+  logic        [ACQ_SHIFT_W-1:0] shift_next;
   logic        [ACQ_SHIFT_W-1:0] shift_q;
 
   // The choice for a frame is made as its first point reaches tag_1_q, two
@@ -108,6 +109,20 @@ module kg_acq_fft_scale
     end
   end
 
+  always_comb begin
+    if (!active_1_q) begin
+      shift_next = '0;
+    end else if (tag_1_q.train) begin
+      shift_next = ACQ_SHIFT_W'(ACQ_SHIFT_TRAIN);
+    end else if (choice <= 0) begin
+      shift_next = '0;
+    end else if (choice >= CHOICE_W'(ACQ_SHIFT_MAX)) begin
+      shift_next = ACQ_SHIFT_W'(ACQ_SHIFT_MAX);
+    end else begin
+      shift_next = ACQ_SHIFT_W'(choice);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_1_q <= 1'b0;
@@ -115,17 +130,7 @@ module kg_acq_fft_scale
     end else begin
       active_1_q <= in_active;
       if (tag_1_q.valid && tag_1_q.first) begin
-        if (!active_1_q) begin
-          shift_q <= '0;
-        end else if (tag_1_q.train) begin
-          shift_q <= ACQ_SHIFT_W'(ACQ_SHIFT_TRAIN);
-        end else if (choice <= 0) begin
-          shift_q <= '0;
-        end else if (choice >= CHOICE_W'(ACQ_SHIFT_MAX)) begin
-          shift_q <= ACQ_SHIFT_W'(ACQ_SHIFT_MAX);
-        end else begin
-          shift_q <= ACQ_SHIFT_W'(choice);
-        end
+        shift_q <= shift_next;
       end
     end
   end
@@ -139,37 +144,62 @@ module kg_acq_fft_scale
   // Shift, round half to even
   // ==========================================================================
 
-  logic      [3:0] component_limited;
-  acq_pair_t       shifted;
+  // A shift of 1 or 2 always lands inside the limit, so only an unshifted
+  // -32,768 is limited. The flag therefore skips the rounding adder. The
+  // shift is copied per component to keep each copy's fan-out low, and the
+  // copies carry dont_touch so that synthesis keeps them apart.
+  localparam logic signed [ACQ_DATA_W-1:0] DATA_MIN = {1'b1, {(ACQ_DATA_W - 1) {1'b0}}};
 
-  function automatic logic signed [ACQ_DATA_W:0] round_shift(
+  (* dont_touch = "true" *)logic      [ACQ_SHIFT_W-1:0] component_shift_q [4];
+
+  logic      [            3:0] component_limited;
+  acq_pair_t                   shifted;
+
+  always_ff @(posedge clk) begin
+    for (int component = 0; component < 4; component++) begin
+      if (!rst_n) begin
+        component_shift_q[component] <= '0;
+      end else if (tag_1_q.valid && tag_1_q.first) begin
+        component_shift_q[component] <= shift_next;
+      end
+    end
+  end
+
+  function automatic logic signed [ACQ_DATA_W-1:0] round_shift(
       input logic signed [ACQ_DATA_W-1:0] value, input logic [ACQ_SHIFT_W-1:0] shift);
     logic signed [ACQ_DATA_W:0] wide;
     logic signed [ACQ_DATA_W:0] increment;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every result fits the component, so its top bit is a copy of the sign
+    logic signed [ACQ_DATA_W:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
     wide = (ACQ_DATA_W + 1)'(value);
     case (shift)
       2'd1: begin
-        increment   = {{ACQ_DATA_W{1'b0}}, value[1]};
-        round_shift = (wide + increment) >>> 1;
+        increment = {{ACQ_DATA_W{1'b0}}, value[1]};
+        result    = (wide + increment) >>> 1;
       end
       2'd2: begin
-        increment   = value[2] ? (ACQ_DATA_W + 1)'(2) : (ACQ_DATA_W + 1)'(1);
-        round_shift = (wide + increment) >>> 2;
+        increment = value[2] ? (ACQ_DATA_W + 1)'(2) : (ACQ_DATA_W + 1)'(1);
+        result    = (wide + increment) >>> 2;
       end
-      default: round_shift = wide;
+      default: result = (value == DATA_MIN) ? wide + 1'b1 : wide;
     endcase
+    return result[ACQ_DATA_W-1:0];
+  endfunction
+
+  function automatic logic unshifted_minimum(input logic signed [ACQ_DATA_W-1:0] value,
+                                             input logic [ACQ_SHIFT_W-1:0] shift);
+    return (shift != 2'd1) && (shift != 2'd2) && (value == DATA_MIN);
   endfunction
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      logic signed [ACQ_DATA_W:0] rounded_i;
-      logic signed [ACQ_DATA_W:0] rounded_q;
-      rounded_i                   = round_shift(data_2_q[lane].i, shift_q);
-      rounded_q                   = round_shift(data_2_q[lane].q, shift_q);
-      shifted[lane].i             = limit(wide_t'(rounded_i));
-      shifted[lane].q             = limit(wide_t'(rounded_q));
-      component_limited[2*lane]   = limited(wide_t'(rounded_i));
-      component_limited[2*lane+1] = limited(wide_t'(rounded_q));
+      shifted[lane].i = round_shift(data_2_q[lane].i, component_shift_q[2*lane]);
+      shifted[lane].q = round_shift(data_2_q[lane].q, component_shift_q[2*lane+1]);
+      component_limited[2*lane] = unshifted_minimum(data_2_q[lane].i, component_shift_q[2*lane]);
+      component_limited[2*lane+1] =
+          unshifted_minimum(data_2_q[lane].q, component_shift_q[2*lane+1]);
     end
   end
 

@@ -24,10 +24,12 @@ module kg_acq_fft_twiddle
   localparam int TABLE_INDEX_W = $clog2(ACQ_TWIDDLE_POINTS);
   localparam int ROM_LATENCY = 3;
   localparam int ALIGN = ROM_LATENCY + 1;  // input to coefficient
-  localparam int LATENCY = ALIGN + 4;
+  localparam int LATENCY = ALIGN + 6;
   localparam int HALF_W = 8;
-  localparam int PARTIAL_W = ACQ_DATA_W + HALF_W + 1;
+  localparam int PARTIAL_W = 2 * HALF_W + 2;
+  localparam int HALF_PRODUCT_W = ACQ_DATA_W + HALF_W + 2;
   localparam int PRODUCT_W = ACQ_DATA_W + ACQ_TWIDDLE_W;
+  localparam int PRODUCT_LOW_W = 20;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam logic [SUM_W-1:0] ROUND = SUM_W'(1) << (ACQ_TWIDDLE_FRAC - 1);
 
@@ -86,10 +88,21 @@ module kg_acq_fft_twiddle
     index_q <= index;
   end
 
-  logic signed [ACQ_TWIDDLE_W-1:0] cosine;
-  logic signed [ACQ_TWIDDLE_W-1:0] sine;
+  // One coefficient copy per lane and product pair, one operand copy per
+  // product, to keep the fan-out of each multiplier input low
+  localparam int COPIES = (PAIR == 0) ? 2 : 4;
 
-  kg_acq_fft_rom u_rom (
+  logic [COPIES-1:0][ACQ_TWIDDLE_W-1:0] cosine;
+  logic [COPIES-1:0][ACQ_TWIDDLE_W-1:0] sine;
+
+  // The cross stage turns lane 1 only, so it needs no copies for lane 0
+  function automatic int copy_of(input int lane, input int product);
+    return (COPIES == 4) ? 2 * lane + product / 2 : product / 2;
+  endfunction
+
+  kg_acq_fft_rom #(
+      .COPIES(COPIES)
+  ) u_rom (
       .clk   (clk),
       .index (index_q),
       .cosine(cosine),
@@ -100,13 +113,25 @@ module kg_acq_fft_twiddle
   // Alignment of points and tags
   // ==========================================================================
 
-  acq_pair_t data_align_q[    ALIGN];
+  // The last alignment stage is the operand copy of each product
+  acq_pair_t data_align_q[  ALIGN-1];
   fft_tag_t  tag_q       [LATENCY-1];
 
   always_ff @(posedge clk) begin
     data_align_q[0] <= in_data;
-    for (int i = 1; i < ALIGN; i++) begin
+    for (int i = 1; i < ALIGN - 1; i++) begin
       data_align_q[i] <= data_align_q[i-1];
+    end
+  end
+
+  (* dont_touch = "true" *) logic signed [ACQ_DATA_W-1:0] operand_q[2][4];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      operand_q[lane][0] <= data_align_q[ALIGN-2][lane].i;
+      operand_q[lane][1] <= data_align_q[ALIGN-2][lane].q;
+      operand_q[lane][2] <= data_align_q[ALIGN-2][lane].q;
+      operand_q[lane][3] <= data_align_q[ALIGN-2][lane].i;
     end
   end
 
@@ -124,48 +149,52 @@ module kg_acq_fft_twiddle
   end
 
   // ==========================================================================
-  // Multiply, two stages
+  // Multiply, four stages
   // ==========================================================================
 
-  // Lane, then the products i C, q S, q C and i S
-  logic signed [ACQ_TWIDDLE_W-1:0] lane_cosine   [2];
-  logic signed [ACQ_TWIDDLE_W-1:0] lane_sine     [2];
-  logic signed [    PARTIAL_W-1:0] partial_high_q[2] [4];
-  logic signed [    PARTIAL_W-1:0] partial_low_q [2] [4];
-  logic signed [    PRODUCT_W-1:0] product_q     [2] [4];
+  // Lane, then the products i C, q S, q C and i S. Operand and coefficient
+  // each split into a signed upper byte and an unsigned lower one, so that
+  // the first stage holds byte products only. The second stage joins them
+  // by operand half, and the third and fourth join the halves.
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef logic signed [HALF_PRODUCT_W-1:0] half_product_t;
+
+  logic signed   [ACQ_TWIDDLE_W-1:0] coefficient   [2][4];
+  partial_t                          partial_q     [2][4] [2] [2];
+  half_product_t                     half_product_q[2][4] [2];
+  logic signed   [    PRODUCT_W-1:0] product_q     [2][4];
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      if (PAIR == 0 && lane == 0) begin
-        lane_cosine[lane] = ACQ_TWIDDLE_W'(1 << ACQ_TWIDDLE_FRAC);
-        lane_sine[lane]   = '0;
-      end else begin
-        lane_cosine[lane] = cosine;
-        lane_sine[lane]   = sine;
+      for (int p = 0; p < 4; p++) begin
+        if (PAIR == 0 && lane == 0) begin
+          coefficient[lane][p] = (p % 2 == 0) ? ACQ_TWIDDLE_W'(1 << ACQ_TWIDDLE_FRAC) : '0;
+        end else if (p % 2 == 0) begin
+          coefficient[lane][p] = cosine[copy_of(lane, p)];
+        end else begin
+          coefficient[lane][p] = sine[copy_of(lane, p)];
+        end
       end
     end
   end
 
-  // The coefficient splits into a signed upper byte and an unsigned lower one
+  function automatic partial_t byte_of(input logic signed [ACQ_DATA_W-1:0] value,
+                                       input logic upper);
+    return upper ? partial_t'($signed(value[ACQ_DATA_W-1:HALF_W])) :
+        partial_t'($signed({1'b0, value[HALF_W-1:0]}));
+  endfunction
+
+  // Index order: lane, product, operand byte, coefficient byte (1 upper)
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      logic signed [ACQ_DATA_W-1:0] operand[4];
-      logic signed [ACQ_TWIDDLE_W-1:0] coefficient[4];
-      operand[0]     = data_align_q[ALIGN-1][lane].i;
-      operand[1]     = data_align_q[ALIGN-1][lane].q;
-      operand[2]     = data_align_q[ALIGN-1][lane].q;
-      operand[3]     = data_align_q[ALIGN-1][lane].i;
-      coefficient[0] = lane_cosine[lane];
-      coefficient[1] = lane_sine[lane];
-      coefficient[2] = lane_cosine[lane];
-      coefficient[3] = lane_sine[lane];
       for (int p = 0; p < 4; p++) begin
-        partial_high_q[lane][p] <= PARTIAL_W'(operand[p]) * PARTIAL_W'($signed(
-            coefficient[p][ACQ_TWIDDLE_W-1:HALF_W]
-        ));
-        partial_low_q[lane][p] <= PARTIAL_W'(operand[p]) * PARTIAL_W'($signed(
-            {1'b0, coefficient[p][HALF_W-1:0]}
-        ));
+        for (int operand_byte = 0; operand_byte < 2; operand_byte++) begin
+          for (int coefficient_byte = 0; coefficient_byte < 2; coefficient_byte++) begin
+            partial_q[lane][p][operand_byte][coefficient_byte] <=
+                byte_of(operand_q[lane][p], 1'(operand_byte)) *
+                byte_of(coefficient[lane][p], 1'(coefficient_byte));
+          end
+        end
       end
     end
   end
@@ -173,8 +202,43 @@ module kg_acq_fft_twiddle
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int p = 0; p < 4; p++) begin
-        product_q[lane][p] <= (PRODUCT_W'(partial_high_q[lane][p]) <<< HALF_W)
-            + PRODUCT_W'(partial_low_q[lane][p]);
+        for (int operand_byte = 0; operand_byte < 2; operand_byte++) begin
+          half_product_q[lane][p][operand_byte] <=
+              (HALF_PRODUCT_W'(partial_q[lane][p][operand_byte][1]) <<< HALF_W)
+              + HALF_PRODUCT_W'(partial_q[lane][p][operand_byte][0]);
+        end
+      end
+    end
+  end
+
+  // The join of the halves is carry-split over two stages
+  logic [            PRODUCT_LOW_W:0] product_low_q  [2][4];
+  logic [PRODUCT_W-PRODUCT_LOW_W-1:0] product_upper_q[2][4];
+  logic [PRODUCT_W-PRODUCT_LOW_W-1:0] product_lower_q[2][4];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int p = 0; p < 4; p++) begin
+        logic [PRODUCT_W-1:0] upper;
+        logic [PRODUCT_W-1:0] lower;
+        upper = PRODUCT_W'(half_product_q[lane][p][1]) <<< HALF_W;
+        lower = PRODUCT_W'(half_product_q[lane][p][0]);
+        product_low_q[lane][p] <= {1'b0, upper[PRODUCT_LOW_W-1:0]} +
+            {1'b0, lower[PRODUCT_LOW_W-1:0]};
+        product_upper_q[lane][p] <= upper[PRODUCT_W-1:PRODUCT_LOW_W];
+        product_lower_q[lane][p] <= lower[PRODUCT_W-1:PRODUCT_LOW_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int p = 0; p < 4; p++) begin
+        product_q[lane][p] <= {
+          product_upper_q[lane][p] + product_lower_q[lane][p] +
+              (PRODUCT_W - PRODUCT_LOW_W)'(product_low_q[lane][p][PRODUCT_LOW_W]),
+          product_low_q[lane][p][PRODUCT_LOW_W-1:0]
+        };
       end
     end
   end

@@ -32,6 +32,8 @@ module kg_acq_peak
   localparam int NOISE_LOW_W = NOISE_W / 2;
   localparam int NOISE_HIGH_W = NOISE_W - NOISE_LOW_W;
   localparam int TERM_W = POWER_W + 2;
+  localparam int TERM_LOW_W = TERM_W / 2;
+  localparam int TERM_HIGH_W = TERM_W - TERM_LOW_W;
   localparam int SCAN_DELAY = 2;
 
   typedef logic [CELL_W-1:0] cell_t;
@@ -91,14 +93,13 @@ module kg_acq_peak
   // On equal values the lower code phase stays, so cell 2t wins over 2t + 1
   always_ff @(posedge clk) begin
     if (item_valid && item.peak) begin
-      candidate_first_q <= item.pass_first;
-      candidate_last_q <= item.pass_last;
-      candidate_q.value     <= (item.new_value[1] > item.new_value[0]) ? item.new_value[1] :
-          item.new_value[0];
-      candidate_q.code_phase <= {item.pair, item.new_value[1] > item.new_value[0]};
-      candidate_q.bin <= item.bin;
-      candidate_q.exponent <= item.exponent;
-      candidate_q.saturated <= item.saturated;
+      candidate_first_q      <= item.pass_first;
+      candidate_last_q       <= item.pass_last;
+      candidate_q.value      <= item.new_odd_larger ? item.new_value[1] : item.new_value[0];
+      candidate_q.code_phase <= {item.pair, item.new_odd_larger};
+      candidate_q.bin        <= item.bin;
+      candidate_q.exponent   <= item.exponent;
+      candidate_q.saturated  <= item.saturated;
     end
   end
 
@@ -152,8 +153,18 @@ module kg_acq_peak
   power_pair_t                  window_value_q;
   logic        [           1:0] far_q;
   logic        [           1:0] mirror_near_q;
+  logic                         pick_valid_q;
+  logic                         pick_first_q;
+  logic                         pick_last_q;
+  logic                         pick_final_q;
+  power_pair_t                  pick_far_q;
+  logic                         half_valid_q;
+  logic                         half_first_q;
+  logic                         half_last_q;
+  logic                         half_final_q;
+  power_t                       half_second_q;
+  logic        [  TERM_LOW_W:0] half_low_q;
   logic                         term_valid_q;
-  logic                         term_first_q;
   logic                         term_last_q;
   logic                         term_final_q;
   power_t                       second_candidate_q;
@@ -164,12 +175,16 @@ module kg_acq_peak
       delay_valid_q    <= '0;
       distance_valid_q <= 1'b0;
       window_valid_q   <= 1'b0;
+      pick_valid_q     <= 1'b0;
+      half_valid_q     <= 1'b0;
       term_valid_q     <= 1'b0;
     end else begin
       delay_valid_q    <= {delay_valid_q[SCAN_DELAY-2:0], item_valid && item.scan};
       distance_valid_q <= delay_valid_q[SCAN_DELAY-1];
       window_valid_q   <= distance_valid_q;
-      term_valid_q     <= window_valid_q;
+      pick_valid_q     <= window_valid_q;
+      half_valid_q     <= pick_valid_q;
+      term_valid_q     <= half_valid_q;
     end
   end
 
@@ -243,12 +258,47 @@ module kg_acq_peak
   assign far_value0 = far_q[0] ? window_value_q[0] : '0;
   assign far_value1 = far_q[1] ? window_value_q[1] : '0;
 
+  // The terms are registered, then summed in halves, so that no stage holds
+  // a wide add behind a select.
+  logic [1:0][     TERM_W-1:0] pick_term_q;
+  logic [1:0][TERM_HIGH_W-1:0] half_high_q;
+
   always_ff @(posedge clk) begin
-    term_first_q       <= window_first_q;
-    term_last_q        <= window_last_q;
-    term_final_q       <= window_final_q;
-    second_candidate_q <= (far_value1 > far_value0) ? far_value1 : far_value0;
-    noise_term_q       <= {1'b0, term[0]} + {1'b0, term[1]};
+    pick_first_q  <= window_first_q;
+    pick_last_q   <= window_last_q;
+    pick_final_q  <= window_final_q;
+    pick_term_q   <= term;
+    pick_far_q[0] <= far_value0;
+    pick_far_q[1] <= far_value1;
+  end
+
+  always_ff @(posedge clk) begin
+    half_first_q <= pick_first_q;
+    half_last_q <= pick_last_q;
+    half_final_q <= pick_final_q;
+    half_second_q <= (pick_far_q[1] > pick_far_q[0]) ? pick_far_q[1] : pick_far_q[0];
+    half_low_q <= {1'b0, pick_term_q[0][TERM_LOW_W-1:0]} + {1'b0, pick_term_q[1][TERM_LOW_W-1:0]};
+    half_high_q[0] <= pick_term_q[0][TERM_W-1:TERM_LOW_W];
+    half_high_q[1] <= pick_term_q[1][TERM_W-1:TERM_LOW_W];
+  end
+
+  // The first flag is copied per use to keep each copy's fan-out low. The
+  // copies carry dont_touch so that synthesis keeps them apart.
+  (* dont_touch = "true" *)logic term_first_second_q;
+  (* dont_touch = "true" *)logic term_first_low_q;
+  (* dont_touch = "true" *)logic term_first_high_q;
+
+  always_ff @(posedge clk) begin
+    term_first_second_q <= half_first_q;
+    term_first_low_q <= half_first_q;
+    term_first_high_q <= half_first_q;
+    term_last_q <= half_last_q;
+    term_final_q <= half_final_q;
+    second_candidate_q <= half_second_q;
+    noise_term_q <= {
+      {1'b0, half_high_q[0]} + {1'b0, half_high_q[1]} + (TERM_HIGH_W + 1)'(half_low_q[TERM_LOW_W]),
+      half_low_q[TERM_LOW_W-1:0]
+    };
   end
 
   // ==========================================================================
@@ -265,11 +315,11 @@ module kg_acq_peak
 
   // The noise sum is carry-split: the carry of the low half joins the high
   // half one cycle later.
-  assign second_next = (term_first_q || (second_candidate_q > second_q)) ?
+  assign second_next = (term_first_second_q || (second_candidate_q > second_q)) ?
       second_candidate_q : second_q;
-  assign noise_low_sum = {1'b0, (term_first_q ? '0 : noise_low_q)} +
+  assign noise_low_sum = {1'b0, (term_first_low_q ? '0 : noise_low_q)} +
       {1'b0, noise_term_q[NOISE_LOW_W-1:0]};
-  assign noise_high_next = (term_first_q ? '0 : noise_high_q + NOISE_HIGH_W'(noise_carry_q)) +
+  assign noise_high_next = (term_first_high_q ? '0 : noise_high_q + NOISE_HIGH_W'(noise_carry_q)) +
       NOISE_HIGH_W'(noise_term_q[TERM_W:NOISE_LOW_W]);
 
   always_ff @(posedge clk) begin
@@ -340,10 +390,31 @@ module kg_acq_peak
     result.saturated   = closing_target_q.saturated;
   end
 
+  // The exponent difference to the best bin so far is taken with the
+  // result, a cycle ahead of the shift. The best bin changes only three
+  // cycles after a result, and results are at least N / 2 cycles apart.
+  localparam int DIFFERENCE_W = ACQ_EXP_W + 1;
+  localparam logic [DIFFERENCE_W-1:0] SHIFT_LIMIT = DIFFERENCE_W'(POWER_W);
+
+  acq_bin_result_t                    best_q;
+  logic            [DIFFERENCE_W-1:0] up;
+  logic            [DIFFERENCE_W-1:0] down;
+  logic                               shift_challenger_q;
+  logic            [DIFFERENCE_W-1:0] shift_amount_q;
+
+  assign up   = {1'b0, result.exponent} - {1'b0, best_q.exponent};
+  assign down = {1'b0, best_q.exponent} - {1'b0, result.exponent};
+
   always_ff @(posedge clk) begin
     if (finish_step_q[2]) begin
-      result_q       <= result;
-      result_final_q <= closing_final_q;
+      result_q           <= result;
+      result_final_q     <= closing_final_q;
+      shift_challenger_q <= !up[DIFFERENCE_W-1];
+      if (!up[DIFFERENCE_W-1]) begin
+        shift_amount_q <= (up > SHIFT_LIMIT) ? SHIFT_LIMIT : up;
+      end else begin
+        shift_amount_q <= (down > SHIFT_LIMIT) ? SHIFT_LIMIT : down;
+      end
     end
   end
 
@@ -382,26 +453,18 @@ module kg_acq_peak
   // larger exponent is shifted up, and a shift of 32 already beats any
   // nonzero 32-bit value.
   localparam int WIDE_W = 2 * POWER_W;
-  localparam int DIFFERENCE_W = ACQ_EXP_W + 1;
-  localparam logic [DIFFERENCE_W-1:0] SHIFT_LIMIT = DIFFERENCE_W'(POWER_W);
 
-  logic            [             2:0] compare_step_q;
-  logic            [      WIDE_W-1:0] challenger_q;
-  logic            [      WIDE_W-1:0] holder_q;
-  logic                               high_greater_q;
-  logic                               high_equal_q;
-  logic                               low_greater_q;
-  logic                               wins;
-  logic                               best_valid_q;
-  acq_bin_result_t                    best_q;
-  logic                               any_saturated_q;
-  logic                               summary_due_q;
-  logic                               summary_held_q;
-  logic            [DIFFERENCE_W-1:0] up;
-  logic            [DIFFERENCE_W-1:0] down;
-
-  assign up   = {1'b0, result_q.exponent} - {1'b0, best_q.exponent};
-  assign down = {1'b0, best_q.exponent} - {1'b0, result_q.exponent};
+  logic [       2:0] compare_step_q;
+  logic [WIDE_W-1:0] challenger_q;
+  logic [WIDE_W-1:0] holder_q;
+  logic              high_greater_q;
+  logic              high_equal_q;
+  logic              low_greater_q;
+  logic              wins;
+  logic              best_valid_q;
+  logic              any_saturated_q;
+  logic              summary_due_q;
+  logic              summary_held_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -413,12 +476,12 @@ module kg_acq_peak
 
   always_ff @(posedge clk) begin
     if (compare_step_q[0]) begin
-      if (!up[DIFFERENCE_W-1]) begin
-        challenger_q <= WIDE_W'(result_q.peak) << ((up > SHIFT_LIMIT) ? SHIFT_LIMIT : up);
+      if (shift_challenger_q) begin
+        challenger_q <= WIDE_W'(result_q.peak) << shift_amount_q;
         holder_q     <= WIDE_W'(best_q.peak);
       end else begin
         challenger_q <= WIDE_W'(result_q.peak);
-        holder_q     <= WIDE_W'(best_q.peak) << ((down > SHIFT_LIMIT) ? SHIFT_LIMIT : down);
+        holder_q     <= WIDE_W'(best_q.peak) << shift_amount_q;
       end
     end
     if (compare_step_q[1]) begin

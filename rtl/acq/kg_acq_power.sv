@@ -21,7 +21,9 @@ module kg_acq_power
     output power_pair_t                 out_power
 );
 
-  localparam int STAGES = 3;
+  localparam int STAGES = 6;
+  localparam int SUM_LOW_W = POWER_W / 2;
+  localparam int SUM_HIGH_W = POWER_W - SUM_LOW_W;
   localparam int HALF_W = ACQ_DATA_W / 2;
   localparam int HIGH_W = HALF_W + ACQ_DATA_W;
   localparam int LOW_W = HALF_W + 1 + ACQ_DATA_W;
@@ -35,7 +37,7 @@ module kg_acq_power
   } frame_info_t;
 
   // ==========================================================================
-  // Frame fields, three stages
+  // Frame fields, six stages
   // ==========================================================================
 
   logic        [STAGES-1:0] valid_q;
@@ -68,29 +70,70 @@ module kg_acq_power
   end
 
   // ==========================================================================
-  // Squares, two stages
+  // Squares, three stages
   // ==========================================================================
 
   // Each component splits into a signed upper byte and an unsigned lower
-  // byte, and the two partial products are added in the second stage.
+  // byte. The first stage forms the byte products, the second the products
+  // of each byte with the whole component, and the third the square.
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [2*HALF_W+1:0] byte_product_t;
 
-  high_t  [1:0][1:0] high_q;
-  low_t   [1:0][1:0] low_q;
-  power_t [1:0][1:0] square_q;
+  byte_product_t [           1:0][1:0] upper_upper_q;
+  byte_product_t [           1:0][1:0] upper_lower_q;
+  byte_product_t [           1:0][1:0] lower_upper_q;
+  byte_product_t [           1:0][1:0] lower_lower_q;
+  high_t         [           1:0][1:0] high_q;
+  low_t          [           1:0][1:0] low_q;
+  power_t        [           1:0][1:0] square_q;
+
+  // Operands are registered once per byte product, so the transform output
+  // register drives only these copies. The copies carry dont_touch so that
+  // synthesis keeps them apart.
+  (* dont_touch = "true" *)logic signed   [ACQ_DATA_W-1:0]      operand_q     [2][2][4];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int copy = 0; copy < 4; copy++) begin
+        operand_q[lane][0][copy] <= frame.sample[lane].i;
+        operand_q[lane][1][copy] <= frame.sample[lane].q;
+      end
+    end
+  end
+
+  function automatic byte_product_t upper_byte(input logic [HALF_W-1:0] bits);
+    return byte_product_t'($signed(bits));
+  endfunction
+
+  function automatic byte_product_t lower_byte(input logic [HALF_W-1:0] bits);
+    return byte_product_t'($signed({1'b0, bits}));
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        logic signed [ACQ_DATA_W-1:0] component;
-        logic signed [    HALF_W-1:0] upper;
-        logic signed [      HALF_W:0] lower;
-        component = (part == 0) ? frame.sample[lane].i : frame.sample[lane].q;
-        upper     = component[ACQ_DATA_W-1:HALF_W];
-        lower     = $signed({1'b0, component[HALF_W-1:0]});
-        high_q[lane][part] <= HIGH_W'(upper) * HIGH_W'(component);
-        low_q[lane][part]  <= LOW_W'(lower) * LOW_W'(component);
+        logic [HALF_W-1:0] upper[4];
+        logic [HALF_W-1:0] lower[4];
+        for (int copy = 0; copy < 4; copy++) begin
+          upper[copy] = operand_q[lane][part][copy][ACQ_DATA_W-1:HALF_W];
+          lower[copy] = operand_q[lane][part][copy][HALF_W-1:0];
+        end
+        upper_upper_q[lane][part] <= upper_byte(upper[0]) * upper_byte(upper[0]);
+        upper_lower_q[lane][part] <= upper_byte(upper[1]) * lower_byte(lower[1]);
+        lower_upper_q[lane][part] <= lower_byte(lower[2]) * upper_byte(upper[2]);
+        lower_lower_q[lane][part] <= lower_byte(lower[3]) * lower_byte(lower[3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        high_q[lane][part] <= (HIGH_W'(upper_upper_q[lane][part]) <<< HALF_W) +
+            HIGH_W'(upper_lower_q[lane][part]);
+        low_q[lane][part] <= (LOW_W'(lower_upper_q[lane][part]) <<< HALF_W) +
+            LOW_W'(lower_lower_q[lane][part]);
       end
     end
   end
@@ -108,11 +151,30 @@ module kg_acq_power
   // Sum of squares
   // ==========================================================================
 
-  power_pair_t power_q;
+  // Carry-split: the high halves add the carry of the low halves one cycle
+  // later.
+  logic        [1:0][ SUM_LOW_W-1:0] sum_low_q;
+  logic        [1:0]                 sum_carry_q;
+  logic        [1:0][SUM_HIGH_W-1:0] square_high_q[2];
+  power_pair_t                       power_q;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      power_q[lane] <= square_q[lane][0] + square_q[lane][1];
+      logic [SUM_LOW_W:0] low_sum;
+      low_sum = {1'b0, square_q[lane][0][SUM_LOW_W-1:0]} + {1'b0, square_q[lane][1][SUM_LOW_W-1:0]};
+      sum_low_q[lane]        <= low_sum[SUM_LOW_W-1:0];
+      sum_carry_q[lane]      <= low_sum[SUM_LOW_W];
+      square_high_q[lane][0] <= square_q[lane][0][POWER_W-1:SUM_LOW_W];
+      square_high_q[lane][1] <= square_q[lane][1][POWER_W-1:SUM_LOW_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      power_q[lane] <= {
+        square_high_q[lane][0] + square_high_q[lane][1] + SUM_HIGH_W'(sum_carry_q[lane]),
+        sum_low_q[lane]
+      };
     end
   end
 

@@ -94,6 +94,7 @@ module kg_acq_replica
   state_e                             state_q;
   residue_t                           step_q;
   residue_t                           mask_q;
+  residue_t                           threshold_q;
   logic      [        ACQ_SIZE_W-1:0] size_log2_q;
   logic      [            PAIR_W-1:0] pair_q;
   logic      [            PAIR_W-1:0] pair_last_q;
@@ -111,6 +112,7 @@ module kg_acq_replica
     if (start) begin
       step_q        <= RESIDUE_W'(span_q);
       mask_q        <= residue_t'((1 << size_log2) - 1);
+      threshold_q   <= residue_t'(1 << size_log2) - (RESIDUE_W'(span_q) << 1);
       size_log2_q   <= size_log2;
       pair_last_q   <= PAIR_W'((1 << (size_log2 - 1'b1)) - 1);
       memory_q      <= memory;
@@ -171,7 +173,9 @@ module kg_acq_replica
 
   // Sample n sits at n M L / N chips. The residue r = n M L mod N gives the
   // chip fraction r / N, and a carry past N moves to the next chip. Two
-  // samples a cycle and M L <= N / 2 move at most one chip a cycle.
+  // samples a cycle and M L <= N / 2 move at most one chip a cycle. The
+  // carry of a cycle is found by a compare with N - 2 M L, which keeps the
+  // adder off the step enable.
   residue_t residue_q;
   residue_t odd_sum;
   residue_t next_sum;
@@ -181,7 +185,7 @@ module kg_acq_replica
   assign odd_sum   = residue_q + step_q;
   assign next_sum  = residue_q + (step_q << 1);
   assign odd_carry = odd_sum[size_log2_q];
-  assign advance   = stream && next_sum[size_log2_q];
+  assign advance   = stream && (residue_q >= threshold_q);
 
   always_ff @(posedge clk) begin
     if (state_q == STATE_LOAD) begin

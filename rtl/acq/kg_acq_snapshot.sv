@@ -12,7 +12,7 @@ module kg_acq_snapshot
     input logic clk,
     input logic rst_n,
 
-    // Job port, one access every fourth cycle, data two cycles after a read
+    // Job port, one access every fourth cycle, data three cycles after a read
     input  logic                   job_valid,
     output logic                   job_ready,
     input  logic                   job_write,
@@ -126,33 +126,93 @@ module kg_acq_snapshot
     end
   end
 
-  kg_ram_sp #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_W)
-  ) snapshot_ram (
-      .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write),
-      .addr (ram_address),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  // The RAM is split into groups of at most 2,048 words (eight macros). Each
+  // group registers the access in copies of its own, which carry dont_touch
+  // so that synthesis keeps them apart, because one flop would otherwise
+  // drive the pins of every macro.
+  localparam int GROUP_DEPTH_MAX = 2048;
+  localparam int GROUP_DEPTH = (WORDS > GROUP_DEPTH_MAX) ? GROUP_DEPTH_MAX : WORDS;
+  localparam int GROUP_ADDR_W = $clog2(GROUP_DEPTH);
+  localparam int GROUPS = WORDS / GROUP_DEPTH;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  logic [GROUP_W-1:0] group;
+  logic [ WORD_W-1:0] group_rdata[GROUPS];
+
+  if (GROUPS > 1) begin : gen_group_decode
+    assign group = ram_address[WORD_ADDR_W-1:GROUP_ADDR_W];
+  end else begin : gen_single_group
+    assign group = '0;
+  end
+
+  for (genvar index = 0; index < GROUPS; index++) begin : gen_group
+    (* dont_touch = "true" *) logic enable_q;
+    (* dont_touch = "true" *) logic write_q;
+    (* dont_touch = "true" *) logic [GROUP_ADDR_W-1:0] address_q;
+    (* dont_touch = "true" *) logic [WORD_W-1:0] wdata_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        enable_q <= 1'b0;
+      end else begin
+        enable_q <= ram_enable && (group == GROUP_W'(index));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ram_enable) begin
+        write_q   <= ram_write;
+        address_q <= ram_address[GROUP_ADDR_W-1:0];
+      end
+      if (ram_enable && ram_write) begin
+        wdata_q <= ram_wdata;
+      end
+    end
+
+    kg_ram_sp #(
+        .DEPTH(GROUP_DEPTH),
+        .WIDTH(WORD_W)
+    ) snapshot_ram (
+        .clk  (clk),
+        .en   (enable_q),
+        .we   (write_q),
+        .addr (address_q),
+        .wdata(wdata_q),
+        .rdata(group_rdata[index])
+    );
+  end
 
   // ==========================================================================
   // Read data
   // ==========================================================================
 
-  logic read_issued_q;
+  logic               read_requested_q;
+  logic               read_issued_q;
+  logic [GROUP_W-1:0] request_group_q;
+  logic [GROUP_W-1:0] read_group_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_issued_q <= 1'b0;
-      job_rsp_valid <= 1'b0;
+      read_requested_q <= 1'b0;
+      read_issued_q    <= 1'b0;
+      job_rsp_valid    <= 1'b0;
     end else begin
-      read_issued_q <= job_access && !job_write;
-      job_rsp_valid <= read_issued_q;
+      read_requested_q <= job_access && !job_write;
+      read_issued_q    <= read_requested_q;
+      job_rsp_valid    <= read_issued_q;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (job_access && !job_write) begin
+      request_group_q <= group;
+    end
+    if (read_requested_q) begin
+      read_group_q <= request_group_q;
+    end
+  end
+
+  assign ram_rdata = group_rdata[read_group_q];
 
   always_ff @(posedge clk) begin
     if (read_issued_q) begin

@@ -24,7 +24,7 @@ module kg_acq_spectrum
     kg_if_acq_frame.source product
 );
 
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
   localparam int PAIR_W = ACQ_LOG2_MAX - 1;
   localparam int CODE_POINT_W = 8;
   localparam int HALF_W = ACQ_DATA_W / 2;
@@ -108,24 +108,32 @@ module kg_acq_spectrum
   // ==========================================================================
 
   // Points 0 and 1 of a word go with an even cycle and points 2 and 3 with
-  // the odd cycle after it. The RAM holds its output over the odd cycle.
-  acq_pair_t              point_q;
-  logic                   odd_q;
-  acq_pair_t              operand_point_q;
-  code_point_t [1:0][1:0] operand_code_q;
+  // the odd cycle after it. The cache returns a word two cycles after its
+  // read and holds it over the odd cycle.
+  acq_pair_t   [           1:0] point_q;
+  logic        [           1:0] odd_q;
+
+  // Operands are registered once per product, so that each copy drives one
+  // multiplier. The copies carry dont_touch so that synthesis keeps them
+  // apart.
+  (* dont_touch = "true" *)logic signed [ACQ_DATA_W-1:0] operand_level_q[2][4];
+  (* dont_touch = "true" *)code_point_t                  operand_code_q [2][4];
 
   always_ff @(posedge clk) begin
-    point_q <= spectrum.sample;
-    odd_q   <= cycle_now[0];
+    point_q <= {point_q[0], spectrum.sample};
+    odd_q   <= {odd_q[0], cycle_now[0]};
   end
 
   always_ff @(posedge clk) begin
     logic [31:0] half_word;
-    half_word = odd_q ? read_data[63:32] : read_data[31:0];
-    operand_point_q <= point_q;
+    half_word = odd_q[1] ? read_data[63:32] : read_data[31:0];
     for (int lane = 0; lane < 2; lane++) begin
-      operand_code_q[lane][0] <= half_word[16*lane+:CODE_POINT_W];
-      operand_code_q[lane][1] <= half_word[16*lane+CODE_POINT_W+:CODE_POINT_W];
+      for (int term = 0; term < 4; term++) begin
+        operand_level_q[lane][term] <= (term == 0 || term == 3) ? point_q[1][lane].i :
+            point_q[1][lane].q;
+        operand_code_q[lane][term] <= (term == 0 || term == 2) ?
+            half_word[16*lane+:CODE_POINT_W] : half_word[16*lane+CODE_POINT_W+:CODE_POINT_W];
+      end
     end
   end
 
@@ -147,8 +155,8 @@ module kg_acq_spectrum
       for (int term = 0; term < 4; term++) begin
         logic signed [ACQ_DATA_W-1:0] level;
         code_point_t                  code;
-        level = (term == 0 || term == 3) ? operand_point_q[lane].i : operand_point_q[lane].q;
-        code  = (term == 0 || term == 2) ? operand_code_q[lane][0] : operand_code_q[lane][1];
+        level = operand_level_q[lane][term];
+        code  = operand_code_q[lane][term];
         upper_q[lane][term] <= partial_t'($signed(level[ACQ_DATA_W-1:HALF_W])) * partial_t'(code);
         lower_q[lane][term] <= partial_t'($signed({1'b0, level[HALF_W-1:0]})) * partial_t'(code);
       end

@@ -203,10 +203,12 @@ module kg_acq_spectrum_build
   localparam int RIGHT_W = $clog2(RIGHT_MAX + 1);
   localparam int LEFT_W = $clog2(LEFT_MAX + 1);
 
-  logic               right;
-  logic [RIGHT_W-1:0] right_amount;
-  logic [ LEFT_W-1:0] left_amount;
-  logic [SHIFT_W-1:0] left_full;
+  logic                right;
+  logic  [RIGHT_W-1:0] right_amount;
+  logic  [RIGHT_W-1:0] right_next;
+  wide_t               round_half;
+  logic  [ LEFT_W-1:0] left_amount;
+  logic  [SHIFT_W-1:0] left_full;
 
   always_ff @(posedge clk) begin
     if (delay_valid_q[DELAY-3] && delay_first_q[DELAY-3]) begin
@@ -214,11 +216,15 @@ module kg_acq_spectrum_build
     end
   end
 
-  assign left_full = -shift_q;
+  assign left_full  = -shift_q;
+  assign right_next = (shift_q > SHIFT_W'(RIGHT_MAX)) ? RIGHT_W'(RIGHT_MAX) : shift_q[RIGHT_W-1:0];
+
+  // The rounding constant is registered with the amount, off the adder path
 
   always_ff @(posedge clk) begin
     right        <= !shift_q[SHIFT_W-1] && (shift_q != '0);
-    right_amount <= (shift_q > SHIFT_W'(RIGHT_MAX)) ? RIGHT_W'(RIGHT_MAX) : shift_q[RIGHT_W-1:0];
+    right_amount <= right_next;
+    round_half   <= wide_t'(1) <<< (right_next - 1'b1);
     left_amount  <= (left_full > SHIFT_W'(LEFT_MAX)) ? LEFT_W'(LEFT_MAX) : left_full[LEFT_W-1:0];
   end
 
@@ -248,7 +254,7 @@ module kg_acq_spectrum_build
         value = (part == 0) ? wide_t'(delay_sample_q[DELAY-1][lane].i) :
             wide_t'(delay_sample_q[DELAY-1][lane].q);
         if (right) begin
-          rounded_q[lane][part] <= value + (wide_t'(1) <<< (right_amount - 1'b1));
+          rounded_q[lane][part] <= value + round_half;
         end else begin
           rounded_q[lane][part] <= value <<< left_amount;
         end

@@ -835,6 +835,7 @@ module tb_acq_search;
       tb_read_address = WORD_ADDR_W'((slot << size_log2) / 4 + word);
       @(negedge clk);
       tb_read_enable = 1'b0;
+      @(negedge clk);
       for (int point = 0; point < 4; point++) begin
         expected_word[16*point+:16] = {
           8'(expect_code[4*word+point][1]), 8'(expect_code[4*word+point][0])
@@ -1419,6 +1420,7 @@ module tb_acq_search;
       tb_read_address = WORD_ADDR_W'((slot << size_log2) / 4 + word);
       @(negedge clk);
       tb_read_enable = 1'b0;
+      @(negedge clk);
       for (int point = 0; point < 4; point++) begin
         int k;
         k = reverse_bits(2 * word + point / 2, size_log2 - 1) + (point % 2) * (points / 2);
