@@ -44,8 +44,6 @@ module kg_corr
   slot_state_e  [SLOTS-1:0]                                       slot_state_q;
   logic         [SLOTS-1:0][     CHANNEL_W-1:0]                   slot_channel_q;
   logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_block_q;
-  logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_next_block_q;
-  logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_previous_block_q;
   logic         [SLOTS-1:0]                                       slot_start_q;
   chan_cfg_t    [SLOTS-1:0]                                       slot_cfg_q;
   chan_state_t  [SLOTS-1:0]                                       slot_context_q;
@@ -67,6 +65,9 @@ module kg_corr
   logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_end;
   logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_boundary;
   logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_tic;
+  logic         [SLOTS-1:0][              39:0]                   job_last_sample;
+  logic         [SLOTS-1:0][       INDEX_W-1:0]                   job_end_sample;
+  logic         [SLOTS-1:0][       INDEX_W-1:0]                   job_boundary_sample;
   logic         [SLOTS-1:0]                                       start_update_q;
   logic         [SLOTS-1:0]                                       start_stop_q;
   logic         [SLOTS-1:0]                                       start_slew_q;
@@ -90,50 +91,51 @@ module kg_corr
   /* verilator lint_on UNUSEDSIGNAL */
 
   kg_corr_jobs jobs (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .clear                (clear),
-      .dispatch             (dispatch),
-      .busy                 (busy),
-      .slot_state_q         (slot_state_q),
-      .take_slot_q          (take_slot_q),
-      .slot_channel_q       (slot_channel_q),
-      .slot_block_q         (slot_block_q),
-      .slot_next_block_q    (slot_next_block_q),
-      .slot_previous_block_q(slot_previous_block_q),
-      .slot_start_q         (slot_start_q),
-      .slot_cfg_q           (slot_cfg_q),
-      .slot_context_q       (slot_context_q),
-      .slot_update_q        (slot_update_q),
-      .slot_tic_sample_q    (slot_tic_sample_q),
-      .code_mult            (code_mult),
-      .carrier_mult         (carrier_mult),
-      .tail_chip            (tail_chip),
-      .slew_tail_chip       (slew_tail_chip),
-      .slew_pilot_back      (slew_pilot_back),
-      .slew_data_back       (slew_data_back),
-      .new_code_rate        (new_code_rate),
-      .new_carrier_rate     (new_carrier_rate),
-      .new_taps             (new_taps),
-      .boundary_inside      (boundary_inside),
-      .stop_inside          (stop_inside),
-      .tic_inside           (tic_inside),
-      .job_first            (job_first),
-      .job_end              (job_end),
-      .job_boundary         (job_boundary),
-      .job_tic              (job_tic),
-      .start_update_q       (start_update_q),
-      .start_stop_q         (start_stop_q),
-      .start_slew_q         (start_slew_q),
-      .mid_update_q         (mid_update_q),
-      .replica_load         (replica_load),
-      .replica_load_slot    (replica_load_slot),
-      .replica_ready        (replica_ready),
-      .run_take             (run_take),
-      .run_finish           (run_finish),
-      .run_slot             (run_slot),
-      .drained              (drained),
-      .written              (written)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .dispatch           (dispatch),
+      .busy               (busy),
+      .slot_state_q       (slot_state_q),
+      .take_slot_q        (take_slot_q),
+      .slot_channel_q     (slot_channel_q),
+      .slot_block_q       (slot_block_q),
+      .slot_start_q       (slot_start_q),
+      .slot_cfg_q         (slot_cfg_q),
+      .slot_context_q     (slot_context_q),
+      .slot_update_q      (slot_update_q),
+      .slot_tic_sample_q  (slot_tic_sample_q),
+      .code_mult          (code_mult),
+      .carrier_mult       (carrier_mult),
+      .tail_chip          (tail_chip),
+      .slew_tail_chip     (slew_tail_chip),
+      .slew_pilot_back    (slew_pilot_back),
+      .slew_data_back     (slew_data_back),
+      .new_code_rate      (new_code_rate),
+      .new_carrier_rate   (new_carrier_rate),
+      .new_taps           (new_taps),
+      .boundary_inside    (boundary_inside),
+      .stop_inside        (stop_inside),
+      .tic_inside         (tic_inside),
+      .job_first          (job_first),
+      .job_end            (job_end),
+      .job_boundary       (job_boundary),
+      .job_tic            (job_tic),
+      .job_last_sample    (job_last_sample),
+      .job_end_sample     (job_end_sample),
+      .job_boundary_sample(job_boundary_sample),
+      .start_update_q     (start_update_q),
+      .start_stop_q       (start_stop_q),
+      .start_slew_q       (start_slew_q),
+      .mid_update_q       (mid_update_q),
+      .replica_load       (replica_load),
+      .replica_load_slot  (replica_load_slot),
+      .replica_ready      (replica_ready),
+      .run_take           (run_take),
+      .run_finish         (run_finish),
+      .run_slot           (run_slot),
+      .drained            (drained),
+      .written            (written)
   );
 
 
@@ -212,9 +214,6 @@ module kg_corr
       .slot_context_q         (slot_context_q),
       .slot_update_q          (slot_update_q),
       .slot_start_q           (slot_start_q),
-      .slot_block_q           (slot_block_q),
-      .slot_next_block_q      (slot_next_block_q),
-      .slot_previous_block_q  (slot_previous_block_q),
       .boundary_inside        (boundary_inside),
       .stop_inside            (stop_inside),
       .tic_inside             (tic_inside),
@@ -222,6 +221,9 @@ module kg_corr
       .job_end                (job_end),
       .job_boundary           (job_boundary),
       .job_tic                (job_tic),
+      .job_last_sample        (job_last_sample),
+      .job_end_sample         (job_end_sample),
+      .job_boundary_sample    (job_boundary_sample),
       .start_update_q         (start_update_q),
       .start_stop_q           (start_stop_q),
       .start_slew_q           (start_slew_q),
@@ -318,8 +320,8 @@ module kg_corr
       .clear                 (clear),
       .pass_valid            (issue_valid),
       .pass                  (issue),
-      .code_mult             (code_mult[issue.slot][issue.rate_new]),
-      .carrier_mult          (carrier_mult[issue.slot][issue.rate_new]),
+      .code_mult             (code_mult),
+      .carrier_mult          (carrier_mult),
       .load_phase            (load_phase),
       .slew                  (slew),
       .slew_pilot_back       (slew_pilot_back),

@@ -36,9 +36,12 @@ module kg_corr_checker
     input logic                                           run_take,
     input logic                                           run_finish,
     input logic                                           lanes_go,
+    input logic                                           lanes_open_epoch,
     input logic                                           run_slot,
     input logic  [BLOCK_OFFSET_W-1:0]                     position,
     input logic  [BLOCK_OFFSET_W-1:0]                     pass_end,
+    input logic  [BLOCK_OFFSET_W-1:0]                     word_end,
+    input logic                                           word_ready,
     input logic  [         SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first,
     input logic  [         SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end,
     input logic                                           issue_valid,
@@ -133,6 +136,11 @@ module kg_corr_checker
   assert property (@(posedge clk) disable iff (!rst_n || restart)
                    lanes_go |-> job_running_q && (position == next_sample_q) && (pass_end > position));
 
+  // The sequencer decides the word take from compares of its own
+  a_word_taken_at_pass_end :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+                   word_ready == (lanes_go && ((pass_end == word_end) || (pass_end == job_end[run_slot]))));
+
   a_job_ends_at_its_end :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
                    run_finish && !writeback_stopped |-> (position == job_end[run_slot]) ||
@@ -144,7 +152,8 @@ module kg_corr_checker
                    (issue.first_lane < issue.end_lane) &&
                    (issue.end_lane <= LANE_FIELD_W'(NUM_LANES)));
 
-  // The epoch sample count grows by exactly the lanes of each pass
+  // The epoch sample count grows by exactly the lanes of each pass, and a
+  // pass that opens an epoch starts it from its own lanes
   logic [SAMPLE_COUNT_W-1:0] count_q;
   logic                      count_known_q;
 
@@ -152,7 +161,8 @@ module kg_corr_checker
     if (!rst_n || restart) begin
       count_known_q <= 1'b0;
     end else begin
-      count_q       <= count + (lanes_go ? SAMPLE_COUNT_W'(pass_end - position) : '0);
+      count_q       <= (lanes_open_epoch ? '0 : count) +
+          (lanes_go ? SAMPLE_COUNT_W'(pass_end - position) : '0);
       count_known_q <= lanes_go;
     end
   end

@@ -18,8 +18,6 @@ module kg_corr_jobs
     output logic                                        take_slot_q,
     output logic         [SLOTS-1:0][    CHANNEL_W-1:0] slot_channel_q,
     output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_block_q,
-    output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_next_block_q,
-    output logic         [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_previous_block_q,
     output logic         [SLOTS-1:0]                    slot_start_q,
     output chan_cfg_t    [SLOTS-1:0]                    slot_cfg_q,
     output chan_state_t  [SLOTS-1:0]                    slot_context_q,
@@ -45,6 +43,9 @@ module kg_corr_jobs
     output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end,
     output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_boundary,
     output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_tic,
+    output logic [SLOTS-1:0][              39:0] job_last_sample,
+    output logic [SLOTS-1:0][       INDEX_W-1:0] job_end_sample,
+    output logic [SLOTS-1:0][       INDEX_W-1:0] job_boundary_sample,
     output logic [SLOTS-1:0]                     start_update_q,
     output logic [SLOTS-1:0]                     start_stop_q,
     output logic [SLOTS-1:0]                     start_slew_q,
@@ -67,6 +68,7 @@ module kg_corr_jobs
   // Job slots
   // ==========================================================================
 
+  logic [SLOTS-1:0]              accepted_q;
   logic [SLOTS-1:0]              prep_start_q;
   logic [SLOTS-1:0][INDEX_W-1:0] slot_start_sample_q;
   logic [SLOTS-1:0]              slot_tic_valid_q;
@@ -89,23 +91,44 @@ module kg_corr_jobs
     end
   end
 
-  // The neighbouring block indices are ready long before the job needs them
+  // The neighbouring block indices are formed in halves over two cycles,
+  // long before the job needs them
+  localparam int BLOCK_LOW_W = BLOCK_INDEX_W / 2;
+  localparam int BLOCK_HIGH_W = BLOCK_INDEX_W - BLOCK_LOW_W;
+
+  logic [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_next_block_q;
+  logic [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_previous_block_q;
+  logic [SLOTS-1:0][BLOCK_LOW_W:0] next_low_q;
+  logic [SLOTS-1:0][BLOCK_LOW_W:0] previous_low_q;
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_next_block_q[slot] <= slot_block_q[slot] + 1'b1;
-      slot_previous_block_q[slot] <= slot_block_q[slot] - 1'b1;
+      next_low_q[slot] <= {1'b0, slot_block_q[slot][BLOCK_LOW_W-1:0]} + 1'b1;
+      previous_low_q[slot] <= {1'b0, slot_block_q[slot][BLOCK_LOW_W-1:0]} - 1'b1;
+      slot_next_block_q[slot] <= {
+        slot_block_q[slot][BLOCK_INDEX_W-1:BLOCK_LOW_W] + BLOCK_HIGH_W'(next_low_q[slot][BLOCK_LOW_W]),
+        next_low_q[slot][BLOCK_LOW_W-1:0]
+      };
+      slot_previous_block_q[slot] <= {
+        slot_block_q[slot][BLOCK_INDEX_W-1:BLOCK_LOW_W] - BLOCK_HIGH_W'(previous_low_q[slot][BLOCK_LOW_W]),
+        previous_low_q[slot][BLOCK_LOW_W-1:0]
+      };
     end
   end
 
+  // The preparation starts two cycles after the accept, once the update
+  // tests on the new slot contents are registered.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       take_slot_q  <= 1'b0;
+      accepted_q   <= '0;
       prep_start_q <= '0;
     end else begin
-      prep_start_q <= '0;
+      accepted_q   <= '0;
+      prep_start_q <= accepted_q;
       if (accept) begin
-        take_slot_q               <= !take_slot_q;
-        prep_start_q[take_slot_q] <= 1'b1;
+        take_slot_q             <= !take_slot_q;
+        accepted_q[take_slot_q] <= 1'b1;
       end
     end
   end
@@ -125,7 +148,6 @@ module kg_corr_jobs
   logic [SLOTS-1:0]                     mid_update;
   logic [SLOTS-1:0]                     boundary_inside_next;
   logic [SLOTS-1:0]                     stop_inside_next;
-  logic [SLOTS-1:0]                     tic_inside_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_boundary_next;
@@ -145,8 +167,11 @@ module kg_corr_jobs
     // Loop and tracking fields belong to other units
     assign unused_fields = ^{cfg, saved, update};
 
-    assign new_code_rate[slot] = update.code_rate_valid ? update.code_rate : saved.code_rate;
-    assign new_carrier_rate[slot] = update.carrier_rate_valid ? update.carrier_rate : saved.carrier_rate;
+    // The rates of the new epoch are registered ahead of the preparation
+    always_ff @(posedge clk) begin
+      new_code_rate[slot] <= update.code_rate_valid ? update.code_rate : saved.code_rate;
+      new_carrier_rate[slot] <= update.carrier_rate_valid ? update.carrier_rate : saved.carrier_rate;
+    end
     assign new_taps[slot] = update.taps_valid ? update.tap_offsets : saved.tap_offsets;
 
     // A START is an epoch boundary of its own: an update for the start
@@ -168,9 +193,6 @@ module kg_corr_jobs
     assign job_end_next[slot]         = start_stop[slot] ? job_first_next[slot] :
         (stop_inside_next[slot] ? job_boundary_next[slot] : BLOCK_END);
     assign job_tic_next[slot] = BLOCK_OFFSET_W'(slot_tic_sample_q[slot][BLOCK_SHIFT-1:0]);
-    assign tic_inside_next[slot]      = slot_tic_valid_q[slot] &&
-        (slot_tic_sample_q[slot][INDEX_W-1:BLOCK_SHIFT] == slot_block_q[slot]) &&
-        (job_tic_next[slot] >= job_first_next[slot]) && (job_tic_next[slot] < job_end_next[slot]);
 
     kg_corr_prep prep (
         .clk                   (clk),
@@ -188,8 +210,8 @@ module kg_corr_jobs
         .carrier_rate          (saved.carrier_rate),
         .new_code_rate         (new_code_rate[slot]),
         .new_carrier_rate      (new_carrier_rate[slot]),
-        .update_at_start       (start_update[slot]),
-        .slew_at_start         (start_slew[slot]),
+        .update_at_start       (start_update_q[slot]),
+        .slew_at_start         (start_slew_q[slot]),
         .slew_chip             (update.slew_chip),
         .slew_period           (update.slew_period),
         .slew_lengthened       (update.slew_lengthened),
@@ -208,12 +230,13 @@ module kg_corr_jobs
   end
 
   // Job constants, settled once the preparation is done and saved while the
-  // job runs, so the sequencer starts its decisions from registers.
+  // job runs, so the sequencer starts its decisions from registers. The TIC
+  // test and the sample indices are formed one cycle later from the saved
+  // constants, which the replica fill that follows the preparation hides.
 
   always_ff @(posedge clk) begin
     boundary_inside <= boundary_inside_next;
     stop_inside     <= stop_inside_next;
-    tic_inside      <= tic_inside_next;
     job_first       <= job_first_next;
     job_end         <= job_end_next;
     job_boundary    <= job_boundary_next;
@@ -224,21 +247,54 @@ module kg_corr_jobs
     mid_update_q    <= mid_update;
   end
 
+  // Sample indices are formed without a carry into the block index. A job
+  // that runs to the block end takes the next block index, and an epoch
+  // that ended with the block before is dumped at offset 0 with the
+  // previous block index.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      job_last_sample[slot] <= (job_boundary[slot] == '0) ?
+          {slot_previous_block_q[slot][39-BLOCK_SHIFT:0], {BLOCK_SHIFT{1'b1}}} :
+          {slot_block_q[slot][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[slot] - 1'b1)};
+      job_end_sample[slot] <= (job_end[slot] == BLOCK_END) ? {slot_next_block_q[slot], BLOCK_SHIFT'(0)} :
+          {slot_block_q[slot], BLOCK_SHIFT'(job_end[slot])};
+      job_boundary_sample[slot] <= {slot_block_q[slot], BLOCK_SHIFT'(job_boundary[slot])};
+      tic_inside[slot] <= slot_tic_valid_q[slot] &&
+          (slot_tic_sample_q[slot][INDEX_W-1:BLOCK_SHIFT] == slot_block_q[slot]) &&
+          (job_tic[slot] >= job_first[slot]) && (job_tic[slot] < job_end[slot]);
+    end
+  end
+
   // ==========================================================================
   // Slot life cycle
   // ==========================================================================
 
+  // Jobs load their replica windows in dispatch order, so the slot that
+  // loads next is a register and the load fields are selected by a flop
+  logic load_slot_q;
 
-  always_comb begin
-    replica_load      = 1'b0;
-    replica_load_slot = 1'b0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if ((slot_state_q[slot] == SLOT_PREP) && prep_done[slot] && !prep_start_q[slot]) begin
-        replica_load      = 1'b1;
-        replica_load_slot = 1'(slot);
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      load_slot_q <= 1'b0;
+    end else if (replica_load) begin
+      load_slot_q <= !load_slot_q;
     end
   end
+
+  // The load is a register as well, because it steers much of the replica
+  logic replica_load_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      replica_load_q <= 1'b0;
+    end else begin
+      replica_load_q <= !replica_load_q && (slot_state_q[load_slot_q] == SLOT_PREP) &&
+          prep_done[load_slot_q] && !accepted_q[load_slot_q] && !prep_start_q[load_slot_q];
+    end
+  end
+
+  assign replica_load_slot = load_slot_q;
+  assign replica_load      = replica_load_q;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin

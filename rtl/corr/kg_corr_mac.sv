@@ -281,33 +281,88 @@ module kg_corr_mac
   end
 
   // ==========================================================================
-  // Stage J: accumulators
+  // Stages J and K: accumulators
   // ==========================================================================
 
-  // The accumulators hold the sum of every pass ahead of the one in stage J,
-  // which is what a dump or a write-back at that pass reads.
-  logic [TAPS-1:0][1:0][ACC_W-1:0] accumulators_q;
+  // The accumulators are carry-split. Stage J adds the lower halves and
+  // stage K the upper halves with the carry. At stage K the upper halves and
+  // the lower halves saved at stage J hold the sum of every pass ahead of the
+  // one in stage K, which is what a dump or a write-back at that pass reads.
+  // A lane pass that opens an epoch adds to cleared accumulators.
+  localparam int LOW_W = ACC_W / 2;
+  localparam int HIGH_W = ACC_W - LOW_W;
+
+  if (SUM_W > LOW_W) begin : gen_sum_check
+    $error("kg_corr_mac: a pass sum must fit the lower accumulator half");
+  end
+
+  logic  [TAPS-1:0][1:0][ LOW_W-1:0] low_q;
+  logic  [TAPS-1:0][1:0][HIGH_W-1:0] high_q;
+  logic  [TAPS-1:0][1:0][ LOW_W-1:0] k_low_q;
+  logic  [TAPS-1:0][1:0]             k_carry_q;
+  logic  [TAPS-1:0][1:0]             k_negative_q;
+  logic                              k_valid_q;
+  pass_t                             k_pass_q;
 
   always_ff @(posedge clk) begin
-    if (i_valid_q) begin
-      case (i_pass_q.op)
-        OP_LOAD: accumulators_q <= initial_accumulators[i_pass_q.slot];
-        OP_BOUNDARY: accumulators_q <= '0;
-        OP_LANES: begin
-          for (int tap = 0; tap < TAPS; tap++) begin
-            for (int part = 0; part < 2; part++) begin
-              accumulators_q[tap][part] <= accumulators_q[tap][part] +
-                  ACC_W'($signed(i_sum_q[tap][part]));
-            end
-          end
-        end
-        default: ;
-      endcase
+    if (!rst_n || clear) begin
+      k_valid_q <= 1'b0;
+    end else begin
+      k_valid_q <= i_valid_q;
     end
   end
 
-  assign final_valid  = i_valid_q;
-  assign final_pass   = i_pass_q;
-  assign accumulators = accumulators_q;
+  always_ff @(posedge clk) begin
+    if (i_valid_q) begin
+      k_pass_q <= i_pass_q;
+      k_low_q  <= low_q;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic [LOW_W:0] low_sum;
+          low_sum = {1'b0, (i_pass_q.epoch_start ? '0 : low_q[tap][part])} +
+              {1'b0, LOW_W'(i_sum_q[tap][part])};
+          k_carry_q[tap][part]    <= low_sum[LOW_W];
+          k_negative_q[tap][part] <= i_sum_q[tap][part][SUM_W-1];
+          case (i_pass_q.op)
+            OP_LOAD: low_q[tap][part] <= initial_accumulators[i_pass_q.slot][tap][part][LOW_W-1:0];
+            OP_BOUNDARY: low_q[tap][part] <= '0;
+            OP_LANES: low_q[tap][part] <= low_sum[LOW_W-1:0];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (k_valid_q) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic [HIGH_W-1:0] loaded;
+          loaded = initial_accumulators[k_pass_q.slot][tap][part][ACC_W-1:LOW_W];
+          case (k_pass_q.op)
+            OP_LOAD: high_q[tap][part] <= loaded;
+            OP_BOUNDARY: high_q[tap][part] <= '0;
+            OP_LANES: begin
+              high_q[tap][part] <= (k_pass_q.epoch_start ? '0 : high_q[tap][part]) +
+                  (k_negative_q[tap][part] ? '1 : '0) + HIGH_W'(k_carry_q[tap][part]);
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int part = 0; part < 2; part++) begin
+        accumulators[tap][part] = {high_q[tap][part], k_low_q[tap][part]};
+      end
+    end
+  end
+
+  assign final_valid = k_valid_q;
+  assign final_pass  = k_pass_q;
 
 endmodule

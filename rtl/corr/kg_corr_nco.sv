@@ -12,10 +12,10 @@ module kg_corr_nco
     input logic rst_n,
     input logic clear,
 
-    input logic              pass_valid,
-    input pass_t             pass,
-    input mult_t [MULTS-1:0] code_mult,
-    input mult_t [MULTS-1:0] carrier_mult,
+    input logic                              pass_valid,
+    input pass_t                             pass,
+    input mult_t [SLOTS-1:0][1:0][MULTS-1:0] code_mult,
+    input mult_t [SLOTS-1:0][1:0][MULTS-1:0] carrier_mult,
 
     input phase_t [SLOTS-1:0]                    load_phase,
     input slew_t  [SLOTS-1:0]                    slew,
@@ -94,6 +94,23 @@ module kg_corr_nco
   // Stage A: lower halves and lane offsets
   // ==========================================================================
 
+  // The lane multiples of the job are copied at its load pass, which keeps
+  // the slot select off the path into the phase adders.
+  mult_t [      1:0][MULTS-1:0] job_code_mult_q;
+  mult_t [      1:0][MULTS-1:0] job_carrier_mult_q;
+  mult_t [MULTS-1:0]            job_code_mult;
+  mult_t [MULTS-1:0]            job_carrier_mult;
+
+  always_ff @(posedge clk) begin
+    if (pass_valid && (pass.op == OP_LOAD)) begin
+      job_code_mult_q    <= code_mult[pass.slot];
+      job_carrier_mult_q <= carrier_mult[pass.slot];
+    end
+  end
+
+  assign job_code_mult    = job_code_mult_q[pass.rate_new];
+  assign job_carrier_mult = job_carrier_mult_q[pass.rate_new];
+
   logic  [LANE_FIELD_W-1:0] span;
   mult_t                    code_step;
   mult_t                    carrier_step;
@@ -108,8 +125,8 @@ module kg_corr_nco
     if (pass.op == OP_LANES) begin
       for (int lanes = 0; lanes < MULTS; lanes++) begin
         if (span == LANE_FIELD_W'(lanes)) begin
-          code_step    = code_mult[lanes];
-          carrier_step = carrier_mult[lanes];
+          code_step    = job_code_mult[lanes];
+          carrier_step = job_carrier_mult[lanes];
         end
       end
     end else if (pass.op == OP_ADVANCE) begin
@@ -156,8 +173,8 @@ module kg_corr_nco
         a_carrier_offset_q[lane] <= '0;
         for (int step = 0; step <= lane; step++) begin
           if (LANE_FIELD_W'(lane - step) == pass.first_lane) begin
-            a_code_offset_q[lane]    <= code_mult[step];
-            a_carrier_offset_q[lane] <= carrier_mult[step];
+            a_code_offset_q[lane]    <= job_code_mult[step];
+            a_carrier_offset_q[lane] <= job_carrier_mult[step];
           end
         end
       end
@@ -168,19 +185,20 @@ module kg_corr_nco
   // Stage B: upper halves, pass advance and lane lower halves
   // ==========================================================================
 
-  half_t                                          code_high_q;
-  half_t                                          theta_high_q;
+  half_t                                            code_high_q;
+  half_t                                            theta_high_q;
 
-  logic                                           b_valid_q;
-  pass_t                                          b_pass_q;
-  logic        [CHIP_FRAC_W-1:0]                  b_code_q;
-  logic        [           31:0]                  b_theta_q;
-  logic        [  ADVANCE_W-1:0]                  b_advance_q;
-  logic signed [            3:0]                  b_cycles_step_q;
-  logic        [  NUM_LANES-1:0][         HALF:0] b_code_lane_low_q;
-  logic        [  NUM_LANES-1:0][         HALF:0] b_theta_lane_low_q;
-  logic        [  NUM_LANES-1:0][MULT_W-HALF-1:0] b_code_offset_q;
-  logic        [  NUM_LANES-1:0][       HALF-1:0] b_carrier_offset_q;
+  logic                                             b_valid_q;
+  pass_t                                            b_pass_q;
+  logic        [  CHIP_FRAC_W-1:0]                  b_code_q;
+  logic        [             31:0]                  b_theta_q;
+  logic        [    ADVANCE_W-1:0]                  b_advance_q;
+  logic signed [              3:0]                  b_cycles_step_q;
+  logic        [    NUM_LANES-1:0][         HALF:0] b_code_lane_low_q;
+  logic        [    NUM_LANES-1:0][         HALF:0] b_theta_lane_low_q;
+  logic        [    NUM_LANES-1:0][MULT_W-HALF-1:0] b_code_offset_q;
+  logic        [    NUM_LANES-1:0][       HALF-1:0] b_carrier_offset_q;
+  logic        [CODE_LENGTH_W-1:0]                  b_length_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -199,6 +217,7 @@ module kg_corr_nco
           (HALF + 1)'(a_theta_carry_q);
 
       b_pass_q        <= a_pass_q;
+      b_length_q      <= length[a_pass_q.slot];
       b_code_q        <= {code_high_q, a_code_low_q};
       b_theta_q       <= {theta_high_q, a_theta_low_q};
       b_advance_q     <= ADVANCE_W'(a_code_step_q[MULT_W-HALF-1:HALF]) + ADVANCE_W'(code_sum[HALF]);
@@ -227,8 +246,6 @@ module kg_corr_nco
 
   logic  [CODE_LENGTH_W-1:0]                  chip_q;
   logic  [     PERIOD_W-1:0]                  period_q;
-  logic  [  SECONDARY_W-1:0]                  pilot_secondary_q;
-  logic  [  SECONDARY_W-1:0]                  data_secondary_q;
   half_t                                      cycles_low_q;
 
   logic                                       c_valid_q;
@@ -239,35 +256,59 @@ module kg_corr_nco
   logic  [    ADVANCE_W-1:0]                  c_advance_q;
   logic  [CODE_LENGTH_W-1:0]                  c_chip_q;
   logic  [     PERIOD_W-1:0]                  c_period_q;
-  logic  [  SECONDARY_W-1:0]                  c_pilot_secondary_q;
-  logic  [  SECONDARY_W-1:0]                  c_data_secondary_q;
+  logic  [              1:0]                  c_wraps_q;
   half_t                                      c_cycles_low_q;
   logic                                       c_cycles_carry_q;
   logic                                       c_cycles_negative_q;
   logic  [    NUM_LANES-1:0][CHIP_FRAC_W-1:0] c_lane_fraction_q;
   logic  [    NUM_LANES-1:0][  ADVANCE_W-1:0] c_lane_advance_q;
   logic  [    NUM_LANES-1:0][            5:0] c_carrier_index_q;
-  logic  [  SECONDARY_W-1:0]                  c_tail_pilot_q;
-  logic  [  SECONDARY_W-1:0]                  c_tail_data_q;
+  logic  [              7:0]                  c_pilot_length_q;
+  logic  [              7:0]                  c_data_length_q;
+  logic  [  SECONDARY_W-1:0]                  c_pilot_move_q;
+  logic  [  SECONDARY_W-1:0]                  c_data_move_q;
+  logic  [  SECONDARY_W-1:0]                  c_pilot_back_q;
+  logic  [  SECONDARY_W-1:0]                  c_data_back_q;
 
+  logic  [CODE_LENGTH_W-1:0]                  chip_base;
+  logic  [     PERIOD_W-1:0]                  period_base;
+  logic  [   CHIP_SUM_W-1:0]                  running_sum;
+  logic  [   CHIP_SUM_W-1:0]                  fresh_sum;
+  logic  [              1:0]                  running_wraps;
+  logic  [              1:0]                  fresh_wraps;
+  logic  [     PERIOD_W-1:0]                  running_period;
   logic  [   CHIP_SUM_W-1:0]                  chip_sum;
   logic  [   CHIP_SUM_W-1:0]                  length_one;
   logic  [   CHIP_SUM_W-1:0]                  length_two;
   logic  [              1:0]                  wraps;
-  logic  [  SECONDARY_W-1:0]                  slew_pilot_secondary;
-  logic  [  SECONDARY_W-1:0]                  slew_data_secondary;
 
-  assign chip_sum = CHIP_SUM_W'(chip_q) + CHIP_SUM_W'(b_advance_q);
-  assign length_one = CHIP_SUM_W'(length[b_pass_q.slot]);
-  assign length_two = {length[b_pass_q.slot], 1'b0};
-  assign wraps = (chip_sum >= length_two) ? 2'd2 : (chip_sum >= length_one) ? 2'd1 : 2'd0;
+  // A lane pass that opens an epoch counts from chip 0 of period 0. Both
+  // counts are formed side by side and the pass picks one at the end.
+  function automatic logic [1:0] wraps_of(input logic [CHIP_SUM_W-1:0] sum,
+                                          input logic [CHIP_SUM_W-1:0] one,
+                                          input logic [CHIP_SUM_W-1:0] two);
+    return (sum >= two) ? 2'd2 : (sum >= one) ? 2'd1 : 2'd0;
+  endfunction
 
-  assign slew_pilot_secondary = secondary_add(
-      pilot_secondary_q, slew[b_pass_q.slot].pilot_move, pilot_secondary_length[b_pass_q.slot]
-  );
-  assign slew_data_secondary = secondary_add(
-      data_secondary_q, slew[b_pass_q.slot].data_move, data_secondary_length[b_pass_q.slot]
-  );
+  assign length_one = CHIP_SUM_W'(b_length_q);
+  assign length_two = {b_length_q, 1'b0};
+  assign running_sum = CHIP_SUM_W'(chip_q) + CHIP_SUM_W'(b_advance_q);
+  assign fresh_sum = CHIP_SUM_W'(b_advance_q);
+  assign running_wraps = wraps_of(running_sum, length_one, length_two);
+  assign fresh_wraps = wraps_of(fresh_sum, length_one, length_two);
+
+  always_comb begin
+    case (running_wraps)
+      2'd2: running_period = period_q + PERIOD_W'(2);
+      2'd1: running_period = period_q + PERIOD_W'(1);
+      default: running_period = period_q;
+    endcase
+  end
+
+  assign chip_base = b_pass_q.epoch_start ? '0 : chip_q;
+  assign period_base = b_pass_q.epoch_start ? '0 : period_q;
+  assign chip_sum = b_pass_q.epoch_start ? fresh_sum : running_sum;
+  assign wraps = b_pass_q.epoch_start ? fresh_wraps : running_wraps;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -287,10 +328,15 @@ module kg_corr_nco
       c_code_q            <= b_code_q;
       c_theta_q           <= b_theta_q;
       c_advance_q         <= b_advance_q;
-      c_chip_q            <= chip_q;
-      c_period_q          <= period_q;
-      c_pilot_secondary_q <= pilot_secondary_q;
-      c_data_secondary_q  <= data_secondary_q;
+      c_chip_q            <= chip_base;
+      c_period_q          <= period_base;
+      c_wraps_q           <= wraps;
+      c_pilot_length_q    <= pilot_secondary_length[b_pass_q.slot];
+      c_data_length_q     <= data_secondary_length[b_pass_q.slot];
+      c_pilot_move_q      <= slew[b_pass_q.slot].pilot_move;
+      c_data_move_q       <= slew[b_pass_q.slot].data_move;
+      c_pilot_back_q      <= slew_pilot_back[b_pass_q.slot];
+      c_data_back_q       <= slew_data_back[b_pass_q.slot];
       c_cycles_low_q      <= cycles_low_q;
       c_cycles_carry_q    <= cycles_sum[HALF];
       c_cycles_negative_q <= b_cycles_step_q[3];
@@ -313,18 +359,14 @@ module kg_corr_nco
         OP_LOAD: begin
           chip_q              <= load_phase[b_pass_q.slot].chip;
           period_q            <= load_phase[b_pass_q.slot].period;
-          pilot_secondary_q   <= load_phase[b_pass_q.slot].pilot_secondary;
-          data_secondary_q    <= load_phase[b_pass_q.slot].data_secondary;
           cycles_low_q        <= load_phase[b_pass_q.slot].carrier_cycles[HALF-1:0];
           c_cycles_carry_q    <= 1'b0;
           c_cycles_negative_q <= 1'b0;
         end
         OP_BOUNDARY: begin
           if (b_pass_q.slew) begin
-            chip_q            <= slew[b_pass_q.slot].chip;
-            period_q          <= slew[b_pass_q.slot].period;
-            pilot_secondary_q <= slew_pilot_secondary;
-            data_secondary_q  <= slew_data_secondary;
+            chip_q   <= slew[b_pass_q.slot].chip;
+            period_q <= slew[b_pass_q.slot].period;
           end else if (b_pass_q.epoch_start) begin
             chip_q   <= '0;
             period_q <= '0;
@@ -336,24 +378,9 @@ module kg_corr_nco
             2'd1: chip_q <= CODE_LENGTH_W'(chip_sum - length_one);
             default: chip_q <= CODE_LENGTH_W'(chip_sum);
           endcase
-          period_q <= period_q + PERIOD_W'(wraps);
-          pilot_secondary_q <= secondary_wrap(
-              pilot_secondary_q, wraps, pilot_secondary_length[b_pass_q.slot]
-          );
-          data_secondary_q <= secondary_wrap(
-              data_secondary_q, wraps, data_secondary_length[b_pass_q.slot]
-          );
+          period_q <= b_pass_q.epoch_start ? PERIOD_W'(fresh_wraps) : running_period;
         end
       endcase
-
-      c_tail_pilot_q <= secondary_back(
-          slew_pilot_secondary,
-          slew_pilot_back[b_pass_q.slot],
-          pilot_secondary_length[b_pass_q.slot]
-      );
-      c_tail_data_q <= secondary_back(
-          slew_data_secondary, slew_data_back[b_pass_q.slot], data_secondary_length[b_pass_q.slot]
-      );
     end
   end
 
@@ -363,9 +390,16 @@ module kg_corr_nco
   assign wipe_carrier_index = c_carrier_index_q;
 
   // ==========================================================================
-  // Stage D: upper cycle half and low part of 12 times each lane phase
+  // Stage D: secondary indices, upper cycle half and 12 times each phase
   // ==========================================================================
 
+  // The secondary indices follow the chip counter one stage later, on the
+  // registered wrap count, to keep the wrap compare and the modulo add in
+  // separate cycles.
+  logic   [SECONDARY_W-1:0]                  pilot_secondary_q;
+  logic   [SECONDARY_W-1:0]                  data_secondary_q;
+  logic   [SECONDARY_W-1:0]                  slew_pilot_secondary;
+  logic   [SECONDARY_W-1:0]                  slew_data_secondary;
   half_t                                     cycles_high_q;
 
   logic                                      d_valid_q;
@@ -376,8 +410,15 @@ module kg_corr_nco
   logic   [  NUM_LANES-1:0][CHIP_FRAC_W-1:0] d_lane_fraction_q;
   logic   [  NUM_LANES-1:0][  ADVANCE_W-1:0] d_lane_advance_q;
   logic   [  NUM_LANES-1:0]                  d_twelve_carry_q;
-  logic   [SECONDARY_W-1:0]                  d_tail_pilot_q;
-  logic   [SECONDARY_W-1:0]                  d_tail_data_q;
+  logic   [SECONDARY_W-1:0]                  d_slew_pilot_q;
+  logic   [SECONDARY_W-1:0]                  d_slew_data_q;
+  logic   [SECONDARY_W-1:0]                  d_pilot_back_q;
+  logic   [SECONDARY_W-1:0]                  d_data_back_q;
+  logic   [            7:0]                  d_pilot_length_q;
+  logic   [            7:0]                  d_data_length_q;
+
+  assign slew_pilot_secondary = secondary_add(pilot_secondary_q, c_pilot_move_q, c_pilot_length_q);
+  assign slew_data_secondary  = secondary_add(data_secondary_q, c_data_move_q, c_data_length_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -397,17 +438,39 @@ module kg_corr_nco
       d_advance_q <= c_advance_q;
       d_lane_fraction_q <= c_lane_fraction_q;
       d_lane_advance_q <= c_lane_advance_q;
-      d_tail_pilot_q <= c_tail_pilot_q;
-      d_tail_data_q <= c_tail_data_q;
+      d_slew_pilot_q <= slew_pilot_secondary;
+      d_slew_data_q <= slew_data_secondary;
+      d_pilot_back_q <= c_pilot_back_q;
+      d_data_back_q <= c_data_back_q;
+      d_pilot_length_q <= c_pilot_length_q;
+      d_data_length_q <= c_data_length_q;
       d_phase_q <= '{
           fraction: c_code_q,
           carrier_phase: c_theta_q,
           carrier_cycles: {cycles_high_q, c_cycles_low_q},
           chip: c_chip_q,
           period: c_period_q,
-          pilot_secondary: c_pilot_secondary_q,
-          data_secondary: c_data_secondary_q
+          pilot_secondary: pilot_secondary_q,
+          data_secondary: data_secondary_q
       };
+
+      case (c_pass_q.op)
+        OP_LOAD: begin
+          pilot_secondary_q <= load_phase[c_pass_q.slot].pilot_secondary;
+          data_secondary_q  <= load_phase[c_pass_q.slot].data_secondary;
+        end
+        OP_BOUNDARY: begin
+          if (c_pass_q.slew) begin
+            pilot_secondary_q <= slew_pilot_secondary;
+            data_secondary_q  <= slew_data_secondary;
+          end
+        end
+        default: begin
+          pilot_secondary_q <= secondary_wrap(pilot_secondary_q, c_wraps_q, c_pilot_length_q);
+          data_secondary_q  <= secondary_wrap(data_secondary_q, c_wraps_q, c_data_length_q);
+        end
+      endcase
+
       cycles_high_q <= cycles_high_q + cycles_step_high + HALF'(c_cycles_carry_q);
       if (c_pass_q.op == OP_LOAD) begin
         cycles_high_q <= load_phase[c_pass_q.slot].carrier_cycles[31:HALF];
@@ -446,8 +509,8 @@ module kg_corr_nco
       lookup_advance    <= d_advance_q;
       lookup_enable     <= d_enable_q;
       lookup_tail_chip  <= slew_tail_chip[d_pass_q.slot];
-      lookup_tail_pilot <= d_tail_pilot_q;
-      lookup_tail_data  <= d_tail_data_q;
+      lookup_tail_pilot <= secondary_back(d_slew_pilot_q, d_pilot_back_q, d_pilot_length_q);
+      lookup_tail_data  <= secondary_back(d_slew_data_q, d_data_back_q, d_data_length_q);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lookup_index[lane]      <= WINDOW_INDEX_W'(REPLICA_BACK_CHIPS) +
             WINDOW_INDEX_W'(d_lane_advance_q[lane]);

@@ -101,21 +101,21 @@ module kg_corr_output
       input logic [SECONDARY_W-1:0] secondary, input logic [CHIP_FRAC_W-1:0] fraction,
       input logic [31:0] carrier_phase, input logic [31:0] carrier_cycles,
       input logic [31:0] code_rate, input logic [31:0] carrier_rate);
-    logic [RECORD_W-1:0] record;
-    record          = '0;
-    record[3:0]     = REC_TIC_LATCH;
-    record[5:4]     = band;
-    record[12:6]    = channel;
-    record[95:32]   = tic_count;
-    record[127:96]  = epoch;
-    record[136:128] = period;
-    record[151:138] = chip;
-    record[158:152] = secondary;
-    record[191:160] = fraction;
-    record[223:192] = carrier_phase;
-    record[255:224] = carrier_cycles;
-    record[287:256] = code_rate;
-    record[319:288] = carrier_rate;
+    tic_latch_record_t record;
+    record                = '0;
+    record.header.kind    = REC_TIC_LATCH;
+    record.header.band    = band;
+    record.header.channel = channel;
+    record.tic_count      = tic_count;
+    record.epoch          = epoch;
+    record.period         = period;
+    record.chip           = chip;
+    record.secondary      = secondary;
+    record.fraction       = fraction;
+    record.carrier_phase  = carrier_phase;
+    record.carrier_cycles = carrier_cycles;
+    record.code_rate      = code_rate;
+    record.carrier_rate   = carrier_rate;
     return record;
   endfunction
 
@@ -134,7 +134,7 @@ module kg_corr_output
   assign final_tic_count = slot_tic_sample_q[final_slot] << decim_shift(band_e'(final_band));
 
   assign record_push = final_valid && ((final_pass.op == OP_CAPTURE) ||
-      ((final_pass.op == OP_BOUNDARY) && final_pass.dump));
+      (((final_pass.op == OP_BOUNDARY) || (final_pass.op == OP_LANES)) && final_pass.dump));
   assign record_data = (final_pass.op == OP_CAPTURE) ? tic_record(
       final_band,
       slot_channel_q[final_slot],

@@ -58,9 +58,9 @@ package kg_corr_pkg;
     logic                    group;        // half word of a four-lane build
     logic [LANE_FIELD_W-1:0] first_lane;
     logic [LANE_FIELD_W-1:0] end_lane;
-    logic                    dump;         // OP_BOUNDARY: write the dump record
+    logic                    dump;         // write the dump record of the epoch ended
     logic                    slew;         // OP_BOUNDARY: reposition the code
-    logic                    epoch_start;  // OP_BOUNDARY: period and chip restart
+    logic                    epoch_start;  // new epoch, ahead of the lanes of OP_LANES
     logic [WORD_W-1:0]       word;
   } pass_t;
 

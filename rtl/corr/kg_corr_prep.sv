@@ -45,6 +45,7 @@ module kg_corr_prep
 
   localparam int HALF_W = MULT_W / 2;
   localparam int DISTANCE_W = 23;  // chips to the epoch end, up to 2 x 255 x 16,383
+  localparam int PRODUCT_LOW_W = 12;
   localparam int QUOTIENT_W = 12;  // bit 11 set means no end within 2,048 samples
   localparam int REMAINDER_W = 43;
   localparam int REM_LOW_W = 22;
@@ -150,16 +151,20 @@ module kg_corr_prep
   logic            [         DISTANCE_W-1:0] product_q;
   logic            [         DISTANCE_W-1:0] addend_q;
   logic            [                    3:0] product_step_q;
+  logic                                      product_carry_q;
   logic            [        REMAINDER_W-1:0] remainder_q;
   logic            [        REMAINDER_W-1:0] divisor_q;
   logic            [            REM_LOW_W:0] low_difference_q;
   logic            [         QUOTIENT_W-1:0] quotient_q;
   logic            [                    3:0] bit_q;
   logic            [REMAINDER_W-REM_LOW_W:0] high_difference;
+  logic            [REMAINDER_W-REM_LOW_W:0] high_difference_q;
+  logic            [REMAINDER_W-REM_LOW_W:0] high_borrowed_q;
   logic                                      ended_q;
 
-  assign high_difference = {1'b0, remainder_q[REMAINDER_W-1:REM_LOW_W]} -
-      {1'b0, divisor_q[REMAINDER_W-1:REM_LOW_W]} - (REMAINDER_W - REM_LOW_W + 1)'(low_difference_q[REM_LOW_W]);
+  // Both upper differences are formed with the lower one, and its borrow
+  // picks one in the next cycle
+  assign high_difference = low_difference_q[REM_LOW_W] ? high_borrowed_q : high_difference_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,7 +174,7 @@ module kg_corr_prep
     end else begin
       case (distance_state_q)
         DIST_PRODUCT: begin
-          if (product_step_q == 4'(PERIOD_W - 1)) begin
+          if (product_step_q == 4'(PERIOD_W)) begin
             distance_state_q <= DIST_SUBTRACT;
           end
         end
@@ -198,9 +203,14 @@ module kg_corr_prep
   always_ff @(posedge clk) begin
     case (distance_state_q)
       DIST_PRODUCT: begin
-        if (periods_left_q[0]) begin
-          product_q <= product_q + multiplicand_q;
-        end
+        // Shift and add in carry-split halves. The step after the last bit
+        // of M - p adds nothing and takes in the last carry.
+        {product_carry_q, product_q[PRODUCT_LOW_W-1:0]} <=
+            {1'b0, product_q[PRODUCT_LOW_W-1:0]} +
+            {1'b0, (periods_left_q[0] ? multiplicand_q[PRODUCT_LOW_W-1:0] : '0)};
+        product_q[DISTANCE_W-1:PRODUCT_LOW_W] <= product_q[DISTANCE_W-1:PRODUCT_LOW_W] +
+            (periods_left_q[0] ? multiplicand_q[DISTANCE_W-1:PRODUCT_LOW_W] : '0) +
+            (DISTANCE_W - PRODUCT_LOW_W)'(product_carry_q);
         periods_left_q <= periods_left_q >> 1;
         multiplicand_q <= multiplicand_q << 1;
         product_step_q <= product_step_q + 1'b1;
@@ -213,6 +223,10 @@ module kg_corr_prep
       end
       DIST_LOW: begin
         low_difference_q <= {1'b0, remainder_q[REM_LOW_W-1:0]} - {1'b0, divisor_q[REM_LOW_W-1:0]};
+        high_difference_q <= {1'b0, remainder_q[REMAINDER_W-1:REM_LOW_W]} -
+            {1'b0, divisor_q[REMAINDER_W-1:REM_LOW_W]};
+        high_borrowed_q <= {1'b0, remainder_q[REMAINDER_W-1:REM_LOW_W]} -
+            {1'b0, divisor_q[REMAINDER_W-1:REM_LOW_W]} - 1'b1;
       end
       DIST_HIGH: begin
         if (!high_difference[REMAINDER_W-REM_LOW_W]) begin
@@ -230,12 +244,13 @@ module kg_corr_prep
       default: ;
     endcase
     if (start) begin
-      periods_left_q <= end_period - start_period;
-      multiplicand_q <= DISTANCE_W'(length);
-      product_q      <= '0;
-      product_step_q <= '0;
-      addend_q       <= DISTANCE_W'(start_chip) + DISTANCE_W'(start_fraction[CHIP_FRAC_W]);
-      ended_q        <= (start_period == end_period);
+      periods_left_q  <= end_period - start_period;
+      multiplicand_q  <= DISTANCE_W'(length);
+      product_q       <= '0;
+      product_carry_q <= 1'b0;
+      product_step_q  <= '0;
+      addend_q        <= DISTANCE_W'(start_chip) + DISTANCE_W'(start_fraction[CHIP_FRAC_W]);
+      ended_q         <= (start_period == end_period);
     end
   end
 
@@ -302,6 +317,13 @@ module kg_corr_prep
   assign slew_pilot_back = pilot_back_q;
   assign slew_data_back  = data_back_q;
 
-  assign done            = mult_done && (distance_state_q == DIST_DONE) && tails_done && !start;
+  // Registered, so the replica load that it starts leaves a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      done <= 1'b0;
+    end else begin
+      done <= mult_done && (distance_state_q == DIST_DONE) && tails_done;
+    end
+  end
 
 endmodule

@@ -103,12 +103,45 @@ module kg_corr_read
   logic [         SLOTS-1:0][BLOCK_INDEX_W-1:0] limit_q;
 
   // First block index that would overwrite each job's slot, formed ahead
-  // of its reads so that the end check is a compare only.
+  // of its reads so that the end check is a compare only. The add takes two
+  // cycles in halves, which the job's preparation hides.
+  localparam int LIMIT_LOW_W = BLOCK_INDEX_W / 2;
+
+  logic [SLOTS-1:0][LIMIT_LOW_W:0] limit_low_q;
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      limit_q[slot] <= job_block[slot] + BLOCK_INDEX_W'(RING_SLOTS);
+      limit_low_q[slot] <= {1'b0, job_block[slot][LIMIT_LOW_W-1:0]} + (LIMIT_LOW_W + 1)'(RING_SLOTS);
+      limit_q[slot] <= {
+        job_block[slot][BLOCK_INDEX_W-1:LIMIT_LOW_W] + (BLOCK_INDEX_W - LIMIT_LOW_W)'(limit_low_q[slot][LIMIT_LOW_W]),
+        limit_low_q[slot][LIMIT_LOW_W-1:0]
+      };
     end
   end
+
+  // Block compare in chunks side by side, because a compare of the whole
+  // index is built as one long chain.
+  localparam int CHUNK_W = 14;
+  localparam int CHUNKS = (BLOCK_INDEX_W + CHUNK_W - 1) / CHUNK_W;
+
+  function automatic logic block_below(input logic [BLOCK_INDEX_W-1:0] index,
+                                       input logic [BLOCK_INDEX_W-1:0] limit);
+    logic [CHUNKS*CHUNK_W-1:0] index_wide;
+    logic [CHUNKS*CHUNK_W-1:0] limit_wide;
+    logic                      below;
+    index_wide = (CHUNKS * CHUNK_W)'(index);
+    limit_wide = (CHUNKS * CHUNK_W)'(limit);
+    below      = 1'b0;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      if (index_wide[chunk*CHUNK_W+:CHUNK_W] < limit_wide[chunk*CHUNK_W+:CHUNK_W]) begin
+        below = 1'b1;
+      end else if (index_wide[chunk*CHUNK_W+:CHUNK_W] != limit_wide[chunk*CHUNK_W+:CHUNK_W]) begin
+        below = 1'b0;
+      end
+    end
+    return below;
+  endfunction
+
   logic intact;
 
   assign response_kept = ring.rsp_valid && (discard_q == '0);
@@ -157,13 +190,23 @@ module kg_corr_read
   // status used is still later than the read of the word itself.
   logic [SLOTS-1:0] slot_intact_q;
 
+  logic [SLOTS-1:0][BANDS-1:0] band_below;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int band = 0; band < BANDS; band++) begin
+        band_below[slot][band] = ring_status.writing_valid[band] &&
+            block_below(ring_status.writing[band], limit_q[slot]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_intact_q[slot] <= 1'b0;
       for (int band = 0; band < BANDS; band++) begin
         if (job_band[slot] == BAND_W'(band)) begin
-          slot_intact_q[slot] <= ring_status.writing_valid[band] &&
-              (ring_status.writing[band] < limit_q[slot]);
+          slot_intact_q[slot] <= band_below[slot][band];
         end
       end
     end

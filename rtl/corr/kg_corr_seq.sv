@@ -19,9 +19,6 @@ module kg_corr_seq
     input chan_state_t  [SLOTS-1:0]                                       slot_context_q,
     input chan_update_t [SLOTS-1:0]                                       slot_update_q,
     input logic         [SLOTS-1:0]                                       slot_start_q,
-    input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_block_q,
-    input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_next_block_q,
-    input logic         [SLOTS-1:0][ BLOCK_INDEX_W-1:0]                   slot_previous_block_q,
     input logic         [SLOTS-1:0]                                       boundary_inside,
     input logic         [SLOTS-1:0]                                       stop_inside,
     input logic         [SLOTS-1:0]                                       tic_inside,
@@ -29,6 +26,9 @@ module kg_corr_seq
     input logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_end,
     input logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_boundary,
     input logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_tic,
+    input logic         [SLOTS-1:0][              39:0]                   job_last_sample,
+    input logic         [SLOTS-1:0][       INDEX_W-1:0]                   job_end_sample,
+    input logic         [SLOTS-1:0][       INDEX_W-1:0]                   job_boundary_sample,
     input logic         [SLOTS-1:0]                                       start_update_q,
     input logic         [SLOTS-1:0]                                       start_stop_q,
     input logic         [SLOTS-1:0]                                       start_slew_q,
@@ -75,7 +75,6 @@ module kg_corr_seq
 
   localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam int MEMORY_CHIPS_NEEDED = 32;  // eight passes ahead of the window
-  localparam logic [BLOCK_OFFSET_W-1:0] BLOCK_END = BLOCK_OFFSET_W'(BLOCK_SAMPLES);
   localparam logic [BLOCK_OFFSET_W-1:0] LANE_MASK = BLOCK_OFFSET_W'(NUM_LANES - 1);
   localparam logic [BLOCK_OFFSET_W-1:0] WORD_MASK = BLOCK_OFFSET_W'(LANES_PER_WORD - 1);
 
@@ -116,6 +115,8 @@ module kg_corr_seq
   logic                              record_room;
   logic                              record_reserve;
   logic                              at_boundary;
+  logic                              boundary_alone;
+  logic                              boundary_issue;
   logic                              at_tic;
   logic                              at_end;
   logic                              lanes_go;
@@ -142,19 +143,32 @@ module kg_corr_seq
   assign at_tic = tic_inside[run_slot_q] && !tic_done_q && (position_q == job_tic[run_slot_q]);
   assign at_end = (position_q == job_end[run_slot_q]);
 
-  // The pass ends at the group end or at the next event inside the group
+  // An epoch end is applied by the lane pass that starts at the boundary.
+  // It takes a pass of its own before a stop, a slew (the replica window is
+  // refilled) or a TIC on the boundary sample (the latch sees the new epoch).
+  assign boundary_alone = at_boundary &&
+      (stop_inside[run_slot_q] || (mid_update_q[run_slot_q] && run_update.slew_valid) || at_tic);
+
+  // The pass ends at the group end or at the next event inside the group.
+  // The candidates are compared side by side.
+  logic boundary_ahead;
+  logic tic_ahead;
+
+  assign boundary_ahead = boundary_inside[run_slot_q] && !boundary_done_q &&
+      (job_boundary[run_slot_q] > position_q) && (job_boundary[run_slot_q] < group_end) &&
+      (job_boundary[run_slot_q] < job_end[run_slot_q]);
+  assign tic_ahead = tic_inside[run_slot_q] && !tic_done_q && (job_tic[run_slot_q] > position_q) &&
+      (job_tic[run_slot_q] < group_end) && (job_tic[run_slot_q] < job_end[run_slot_q]);
+
   always_comb begin
-    pass_end = group_end;
-    if (job_end[run_slot_q] < pass_end) begin
-      pass_end = job_end[run_slot_q];
-    end
-    if (boundary_inside[run_slot_q] && !boundary_done_q &&
-        (job_boundary[run_slot_q] > position_q) && (job_boundary[run_slot_q] < pass_end)) begin
+    if (boundary_ahead && (!tic_ahead || (job_boundary[run_slot_q] <= job_tic[run_slot_q]))) begin
       pass_end = job_boundary[run_slot_q];
-    end
-    if (tic_inside[run_slot_q] && !tic_done_q && (job_tic[run_slot_q] > position_q) &&
-        (job_tic[run_slot_q] < pass_end)) begin
+    end else if (tic_ahead) begin
       pass_end = job_tic[run_slot_q];
+    end else if (job_end[run_slot_q] < group_end) begin
+      pass_end = job_end[run_slot_q];
+    end else begin
+      pass_end = group_end;
     end
   end
 
@@ -167,18 +181,25 @@ module kg_corr_seq
         (run_update.code_rate_valid || run_update.carrier_rate_valid);
   end
 
-  assign lanes_go = (run_state_q == RUN_PASSES) && !at_boundary && !at_tic && !at_end &&
-      word_valid && chips_ready;
-  assign word_ready = lanes_go && ((pass_end == word_end) || (pass_end == job_end[run_slot_q]));
+  assign lanes_go = (run_state_q == RUN_PASSES) && !boundary_alone && !at_tic && !at_end &&
+      word_valid && chips_ready && (!at_boundary || record_room || !dump_allowed);
+
+  // The pass takes the word when it ends at the word end or at the job end,
+  // which is when no boundary or TIC falls inside the group
+  assign word_ready = lanes_go && !boundary_ahead && !tic_ahead &&
+      ((group_end == word_end) || (job_end[run_slot_q] <= group_end));
 
   assign run_take = (run_state_q == RUN_IDLE) && slot_ready[run_slot_q] && !clear;
   assign run_finish  = (run_state_q == RUN_END) ||
       ((run_state_q == RUN_PASSES) && !at_boundary && !at_tic && at_end);
 
+  assign boundary_issue = at_boundary &&
+      (boundary_alone ? ((run_state_q == RUN_PASSES) && (record_room || !dump_allowed)) : lanes_go);
+
   // Room is taken when the pass is chosen, so two record passes in a row
   // cannot both count on the last free entry.
-  assign record_reserve = (run_state_q == RUN_PASSES) && record_room &&
-      ((at_boundary && dump_allowed) || (!at_boundary && at_tic));
+  assign record_reserve = (boundary_issue && dump_allowed) ||
+      ((run_state_q == RUN_PASSES) && record_room && !at_boundary && at_tic);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -198,17 +219,9 @@ module kg_corr_seq
   logic [EPOCH_W-1:0] resume_epoch;
   logic               boundary_lost;
 
-  // Sample indices are formed without a carry into the block index. A job
-  // that runs to the block end takes the next block index prepared at
-  // dispatch, and an epoch that ended with the block before is dumped at
-  // offset 0 with the previous block index.
-  assign last_sample = (job_boundary[run_slot_q] == '0) ?
-      {slot_previous_block_q[run_slot_q][39-BLOCK_SHIFT:0], {BLOCK_SHIFT{1'b1}}} :
-      {slot_block_q[run_slot_q][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[run_slot_q] - 1'b1)};
-  assign end_sample  = (job_end[run_slot_q] == BLOCK_END) ?
-      {slot_next_block_q[run_slot_q], BLOCK_SHIFT'(0)} :
-      {slot_block_q[run_slot_q], BLOCK_SHIFT'(job_end[run_slot_q])};
-  assign boundary_sample = {slot_block_q[run_slot_q], BLOCK_SHIFT'(job_boundary[run_slot_q])};
+  assign last_sample = job_last_sample[run_slot_q];
+  assign end_sample = job_end_sample[run_slot_q];
+  assign boundary_sample = job_boundary_sample[run_slot_q];
   assign boundary_lost = slot_bad[run_slot_q] && (job_boundary[run_slot_q] != '0) &&
       (slot_bad_word[run_slot_q] <= 7'((job_boundary[run_slot_q] - 1'b1) >> LANE_BITS));
   assign dump_allowed = !boundary_lost;
@@ -276,7 +289,7 @@ module kg_corr_seq
         end
 
         RUN_PASSES: begin
-          if (at_boundary) begin
+          if (boundary_alone) begin
             if (record_room || !dump_allowed) begin
               issue_valid_q <= 1'b1;
               if (stop_inside[run_slot_q]) begin
@@ -372,36 +385,39 @@ module kg_corr_seq
       end
 
       RUN_PASSES: begin
-        if (at_boundary) begin
-          // Nothing moves on until the dump has a place in the record queue
+        if (boundary_issue) begin
+          issue_q.dump <= dump_allowed;
+          issue_q.epoch_start <= 1'b1;
+          boundary_done_q <= 1'b1;
+          boundary_kept_q <= !boundary_lost;
+          boundary_seen_q[run_slot_q] <= 1'b1;
+          dump_epoch_q[run_slot_q] <= epoch_q;
+          dump_count_q[run_slot_q] <= count_q + SAMPLE_COUNT_W'(count_pending_q);
+          dump_last_q[run_slot_q] <= last_sample;
+          dump_flags_q[run_slot_q] <= flags_q |
+              (stop_inside[run_slot_q] ? 8'(1 << FLAG_FINAL) : 8'd0) |
+              (run_cfg.dump_enable ? 8'd0 : 8'(1 << FLAG_RING_OFF));
+          epoch_q <= epoch_q + 1'b1;
+          count_q <= '0;
+          if (mid_update_q[run_slot_q] && !stop_inside[run_slot_q]) begin
+            issue_q.slew     <= run_update.slew_valid;
+            issue_q.rate_new <= 1'b1;
+            rate_new_q       <= 1'b1;
+            flags_q          <= update_flags;
+            lengthened_q     <= run_update.slew_valid && run_update.slew_lengthened;
+          end else begin
+            flags_q      <= '0;
+            lengthened_q <= 1'b0;
+          end
+          if (mid_update_q[run_slot_q]) begin
+            update_used_q <= 1'b1;
+          end
+        end
+
+        // Nothing moves on until the dump has a place in the record queue
+        if (boundary_alone) begin
           if (record_room || !dump_allowed) begin
             issue_q.op <= OP_BOUNDARY;
-            issue_q.dump <= dump_allowed;
-            issue_q.epoch_start <= 1'b1;
-            boundary_done_q <= 1'b1;
-            boundary_kept_q <= !boundary_lost;
-            boundary_seen_q[run_slot_q] <= 1'b1;
-            dump_epoch_q[run_slot_q] <= epoch_q;
-            dump_count_q[run_slot_q] <= count_q + SAMPLE_COUNT_W'(count_pending_q);
-            dump_last_q[run_slot_q] <= last_sample;
-            dump_flags_q[run_slot_q] <= flags_q |
-                (stop_inside[run_slot_q] ? 8'(1 << FLAG_FINAL) : 8'd0) |
-                (run_cfg.dump_enable ? 8'd0 : 8'(1 << FLAG_RING_OFF));
-            epoch_q <= epoch_q + 1'b1;
-            count_q <= '0;
-            if (mid_update_q[run_slot_q] && !stop_inside[run_slot_q]) begin
-              issue_q.slew     <= run_update.slew_valid;
-              issue_q.rate_new <= 1'b1;
-              rate_new_q       <= 1'b1;
-              flags_q          <= update_flags;
-              lengthened_q     <= run_update.slew_valid && run_update.slew_lengthened;
-            end else begin
-              flags_q      <= '0;
-              lengthened_q <= 1'b0;
-            end
-            if (mid_update_q[run_slot_q]) begin
-              update_used_q <= 1'b1;
-            end
           end
         end else if (at_tic) begin
           issue_q.op <= OP_CAPTURE;

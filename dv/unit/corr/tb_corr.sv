@@ -515,6 +515,9 @@ module tb_corr;
 
   int pick = 0;
   int dispatch_gap = 0;
+  bit offered_end;
+  bit offered_slew;
+  bit offered_other;
 
   initial begin
     dispatch.valid = 1'b0;
@@ -586,6 +589,10 @@ module tb_corr;
             end
             if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
               rate_boundaries++;
+            offered_end <= flags[0] != 0;
+            offered_slew  <= flags[0] != 0 && !first_job[ch] && update_valid != 0 &&
+                update_words[7] != 0 && update_words[9] == 0;
+            offered_other <= flags[2] != 0 || flags[3] != 0;
             if (flags[0]) begin
               boundary_lanes[(expected_state[ch][0]-expected_state[ch][33])%8]++;
             end
@@ -815,6 +822,71 @@ module tb_corr;
   end
 
   // ==========================================================================
+  // Epoch split cost
+  // ==========================================================================
+
+  // Cycles from the first to the last lane pass of a job, less the groups
+  // it covers. A job without an epoch end, TIC or stop must spend none, so
+  // the extra cycles of a job with one epoch end are the cost of its split.
+  bit     job_end_kind          [2];
+  bit     job_slew_kind         [2];
+  bit     job_other_kind        [2];
+  bit     job_lanes_seen        [2];
+  longint job_first_lanes_cycle [2];
+  longint job_last_lanes_cycle  [2];
+  int     job_groups            [2];
+  int     plain_jobs = 0;
+  int     plain_extra_max = 0;
+  int     split_jobs = 0;
+  int     split_extra_total = 0;
+  int     split_extra_max = 0;
+  int     slew_jobs = 0;
+  int     slew_extra_total = 0;
+  int     slew_extra_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !timebase.restart) begin
+      if (dispatch.valid && dispatch.ready) begin
+        job_end_kind[dut.take_slot_q]   = offered_end;
+        job_slew_kind[dut.take_slot_q]  = offered_slew;
+        job_other_kind[dut.take_slot_q] = offered_other;
+        job_lanes_seen[dut.take_slot_q] = 1'b0;
+      end
+      if (dut.issue_valid) begin
+        int slot;
+        slot = int'(dut.issue.slot);
+        if (dut.issue.op == kg_corr_pkg::OP_LANES) begin
+          if (!job_lanes_seen[slot]) begin
+            job_lanes_seen[slot]        = 1'b1;
+            job_first_lanes_cycle[slot] = cycle;
+            job_groups[slot]            = 1;
+          end else if (dut.issue.first_lane == 0) begin
+            job_groups[slot]++;
+          end
+          job_last_lanes_cycle[slot] = cycle;
+        end else if (dut.issue.op == kg_corr_pkg::OP_END && job_lanes_seen[slot] &&
+                     !job_other_kind[slot]) begin
+          int extra;
+          extra = int'(job_last_lanes_cycle[slot] - job_first_lanes_cycle[slot]) + 1 -
+              job_groups[slot];
+          if (!job_end_kind[slot]) begin
+            plain_jobs++;
+            if (extra > plain_extra_max) plain_extra_max = extra;
+          end else if (job_slew_kind[slot]) begin
+            slew_jobs++;
+            slew_extra_total += extra;
+            if (extra > slew_extra_max) slew_extra_max = extra;
+          end else begin
+            split_jobs++;
+            split_extra_total += extra;
+            if (extra > split_extra_max) split_extra_max = extra;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -835,7 +907,8 @@ module tb_corr;
     end
 
     channel_count = CHANNELS;
-    foreach (restarts_left[ch]) restarts_left[ch] = (mode == "throughput") ? 0 : 3;
+    foreach (restarts_left[ch])
+    restarts_left[ch] = (mode == "throughput") ? 0 : ((mode == "split") ? 8 : 3);
     case (mode)
       "throughput": begin
         stall_percent = 0;
@@ -852,6 +925,11 @@ module tb_corr;
         tic_pending[0]  = 1'b0;
         overrun_channel = 0;
         overrun_block   = next_block[0] + 3;
+      end
+      "split": begin
+        stall_percent = 0;
+        for (int ch = 0; ch < CHANNELS; ch++)
+        configure(ch, random_range(0, 2), 1'b0, 1'b0, 1'b0, 1, 1'b0);
       end
       "block_end": begin
         for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b1);
@@ -890,7 +968,8 @@ module tb_corr;
         "tb_corr: lanes %0d mode %s seed %0d: %0d jobs (%0d dropped), %0d records, %0d slews, %0d rate boundaries",
         NUM_LANES, mode, seed, jobs_done, dropped_jobs, records_seen, slews, rate_boundaries);
     $display("tb_corr: %0d dumps of channels with DUMP_ENABLE clear", ring_off_dumps);
-    if (mode == "random" && ring_off_dumps == 0) fail("no dump of a channel with DUMP_ENABLE clear");
+    if (mode == "random" && ring_off_dumps == 0)
+      fail("no dump of a channel with DUMP_ENABLE clear");
     $display(
         "tb_corr: slews %0d: %0d backward, %0d over the primary wrap forward, %0d backward, %0d lengthened, %0d on a minimum-length epoch",
         slews, slews_back, slews_wrap_forward, slews_wrap_back, slews_lengthened, slews_min_epoch);
@@ -907,6 +986,23 @@ module tb_corr;
         switches, (switches > 0) ? real'(switch_total) / switches : 0.0, switch_max,
         steady_switches, (steady_switches > 0) ? real'(steady_total) / steady_switches : 0.0,
         steady_max);
+    $display(
+        "tb_corr: epoch split cost: %0d ends without slew, mean %0.2f, max %0d cycles; %0d ends with slew, mean %0.2f, max %0d cycles; %0d jobs without an end, max %0d cycles",
+        split_jobs, (split_jobs > 0) ? real'(split_extra_total) / split_jobs : 0.0,
+        split_extra_max, slew_jobs, (slew_jobs > 0) ? real'(slew_extra_total) / slew_jobs : 0.0,
+        slew_extra_max, plain_jobs, plain_extra_max);
+    if (mode == "split") begin
+      if (split_jobs < 20) fail($sformatf("only %0d epoch ends without slew measured", split_jobs));
+      if (plain_extra_max != 0)
+        fail($sformatf("a job without an epoch end spent %0d extra cycles", plain_extra_max));
+      if (split_extra_max > 1)
+        fail($sformatf("an epoch end without slew cost %0d cycles", split_extra_max));
+      if ($test$plusargs("split_slew")) begin
+        if (slew_jobs < 5) fail($sformatf("only %0d epoch ends with slew measured", slew_jobs));
+        if (slew_extra_max > 1)
+          fail($sformatf("an epoch end with slew cost %0d cycles", slew_extra_max));
+      end
+    end
     if (errors == 0) begin
       $display("PASS tb_corr");
     end else begin
