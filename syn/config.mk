@@ -44,3 +44,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Macro pins are centred between the tracks above them after placement.
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pins.tcl
