@@ -84,6 +84,7 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # ============================================================================
 
 EQ_BUDGET_S     := 7200
+EQ_BUDGET_GB    := 12
 EQ_RESET_CYCLES := 4
 
 # $(call EQ_JOB,job file,top,reference,netlist,hints,clocks)
@@ -107,6 +108,7 @@ EQ_JOB = { \
 	echo "control_rule: off"; \
 	echo "hints: ['$(5)']"; \
 	echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	echo "budget_rss_gb: $(EQ_BUDGET_GB)"; \
 	echo "report_json: 'eqcheck.json'"; \
 	} > $(1)
 
