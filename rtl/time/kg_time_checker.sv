@@ -40,9 +40,12 @@ module kg_time_checker
   // Ring handshake
   // ==========================================================================
 
+  // core_rst_n is in the antecedent because disable iff sees its current
+  // value, already high at the last edge of a one-cycle reset, where the
+  // sampled valid still comes from before the reset.
   a_record_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    records_valid && !records_ready |=> records_valid && $stable(
+    core_rst_n && records_valid && !records_ready |=> records_valid && $stable(
       records_data
   ));
 
@@ -118,8 +121,11 @@ module kg_time_checker
       pps_qerr
   ));
 
+  // The count returns to zero in a reset, which is not a drop
   a_drop_only_when_full :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) events_dropped_adc != $past(
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) $past(
+      adc_rst_n
+  ) && events_dropped_adc != $past(
       events_dropped_adc
   ) |-> $past(
       !event_wr_ready

@@ -116,32 +116,50 @@ module kg_time_merge
   // ==========================================================================
 
   // The pick is registered, and dropped for the cycle after a take, so a
-  // channel is never picked twice
-  logic                  pick_valid_q;
-  logic [TIC_SLOT_W-1:0] pick_slot_q;
-  logic [ CHANNEL_W-1:0] pick_channel_q;
+  // channel is never picked twice. Both slots are encoded side by side, so
+  // the slot choice selects two small results and not a channel vector.
+  logic                            pick_valid_q;
+  logic [TIC_SLOT_W-1:0]           pick_slot_q;
+  logic [ CHANNEL_W-1:0]           pick_channel_q;
+  logic [ TIC_SLOTS-1:0]           owed_any;
+  logic [ TIC_SLOTS-1:0][CH_W-1:0] owed_first;
+  logic [TIC_SLOT_W-1:0]           pick_slot;
 
-  always_ff @(posedge clk) begin
-    logic [  TIC_SLOT_W-1:0] slot;
-    logic [NUM_CHANNELS-1:0] vector;
-    logic [        CH_W-1:0] first;
+  // Lowest set bit, or zero for none, by a tree of pairs. A loop over the
+  // bits is mapped to a chain as long as the vector.
+  function automatic logic [CH_W-1:0] lowest_set(input logic [(1<<CH_W)-1:0] vector);
+    logic [(1<<CH_W)-1:0]           any;
+    logic [(1<<CH_W)-1:0][CH_W-1:0] index;
 
-    slot   = (owed[oldest] != '0) ? oldest : !oldest;
-    vector = owed[slot];
-    first  = '0;
-    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
-      if (vector[channel]) begin
-        first = CH_W'(channel);
+    any   = vector;
+    index = '0;
+    for (int level = 0; level < CH_W; level++) begin
+      for (int node = 0; node < ((1 << CH_W) >> (level + 1)); node++) begin
+        index[node] = (!any[2*node] && any[2*node+1]) ? (index[2*node+1] | (CH_W'(1) << level)) :
+            index[2*node];
+        any[node] = any[2*node] || any[2*node+1];
       end
     end
+    return index[0];
+  endfunction
 
+  always_comb begin
+    for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+      owed_any[slot]   = owed[slot] != '0;
+      owed_first[slot] = lowest_set((1 << CH_W)'(owed[slot]));
+    end
+  end
+
+  assign pick_slot = owed_any[oldest] ? oldest : !oldest;
+
+  always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       pick_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= (vector != '0) && !owed_taken;
+      pick_valid_q <= owed_any[pick_slot] && !owed_taken;
     end
-    pick_slot_q    <= slot;
-    pick_channel_q <= CHANNEL_W'(first);
+    pick_slot_q    <= pick_slot;
+    pick_channel_q <= CHANNEL_W'(owed_first[pick_slot]);
   end
 
   // ==========================================================================

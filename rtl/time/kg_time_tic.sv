@@ -143,6 +143,8 @@ module kg_time_tic
   logic                       refuse;
   logic    [  TIC_SLOT_W-1:0] free_slot;
   logic    [        HALF_W:0] low_sum;
+  half_t                      high_q;
+  half_t                      high_carried_q;
 
   assign full = &slot_busy;
   assign free_slot = slot_busy[0] ? TIC_SLOT_W'(1) : TIC_SLOT_W'(0);
@@ -212,14 +214,18 @@ module kg_time_tic
             end
           end
 
+          // The high half is added in the low step, with and without the
+          // carry, to keep the state decode off the carry chain.
           ST_ARM_LOW: begin
             arm_count_q[HALF_W-1:0] <= {low_sum[HALF_W-1:TIC_ALIGN], TIC_ALIGN'(0)};
             carry_q                 <= low_sum[HALF_W];
+            high_q                  <= arm_value_q[COUNT_W-1:HALF_W];
+            high_carried_q          <= arm_value_q[COUNT_W-1:HALF_W] + half_t'(1);
             state_q                 <= ST_ARM_HIGH;
           end
 
           ST_ARM_HIGH: begin
-            arm_count_q[COUNT_W-1:HALF_W] <= arm_value_q[COUNT_W-1:HALF_W] + half_t'(carry_q);
+            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? high_carried_q : high_q;
             armed_q                       <= 1'b1;
             arm_request_q                 <= arm;
             state_q                       <= ST_DUE_LOW;
@@ -286,14 +292,15 @@ module kg_time_tic
           // Next periodic TIC, a period after the TIC set or refused
           ST_REARM_LOW: begin
             arm_count_q[HALF_W-1:0] <= low_sum[HALF_W-1:0];
-            carry_q                 <= low_sum[HALF_W];
-            state_q                 <= ST_REARM_HIGH;
+            carry_q <= low_sum[HALF_W];
+            high_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]);
+            high_carried_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]) + half_t'(1);
+            state_q <= ST_REARM_HIGH;
           end
 
           ST_REARM_HIGH: begin
-            arm_count_q[COUNT_W-1:HALF_W] <= base_q[COUNT_W-1:HALF_W] +
-                half_t'(period_step_q[HALF_W]) + half_t'(carry_q);
-            state_q <= ST_DUE_LOW;
+            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? high_carried_q : high_q;
+            state_q                       <= ST_DUE_LOW;
           end
 
           // Due count, the armed count held back by the spacing

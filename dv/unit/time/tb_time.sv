@@ -1633,6 +1633,11 @@ module tb_time;
   // Resets of each domain alone, in the middle of traffic
   task automatic run_resets();
     int done_target;
+    int core_reset_cycles;
+    bit short_reset;
+
+    short_reset = $value$plusargs("core_reset_cycles=%d", core_reset_cycles);
+    if (!short_reset) core_reset_cycles = 41;
     set_event_enable(1'b1);
     pps_settings(1'b1, 32'd500, 32'h1234_5678, 32'd3);
     pps_arm(adc_count + 64'd200);
@@ -1649,7 +1654,14 @@ module tb_time;
     pps_records_may_drop = 1'b1;
     events_may_drop = 1'b1;
     adc_enable_model = 1'b0;
-    reset_core(40);
+    if (short_reset) begin
+      // A record waits at the ring when the reset comes
+      ring_stall = 1'b1;
+      for (int cycle = 0; cycle < 2000 && !records.valid; cycle++) @(posedge core_clk);
+      if (!records.valid) fail("no record waiting for the short core reset");
+    end
+    reset_core(core_reset_cycles - 1);
+    ring_stall = 1'b0;
     adc_cycles(SETTINGS_BOUND + 4);
     if (pps_out || pps_qerr_valid) fail("PPS still running after a core reset");
     pps_model_armed = 1'b0;
