@@ -415,11 +415,21 @@ the epoch number, period and chip index.
 
 An epoch ends at the sample where the code phase crosses the epoch boundary,
 which can be on any lane. That group is issued twice. The first pass enables
-the lanes before the boundary under the old epoch's state and then dumps the
-accumulators. The second pass enables the remaining lanes under the new
-epoch's state, with the staged update applied. The carrier phase of the
-boundary lane, whole cycles included, is the starting point of the second
-pass, so no carry is lost at the split.
+the lanes before the boundary under the old epoch's state. The second pass
+dumps and clears the accumulators, restarts the period count and enables the
+remaining lanes under the new epoch's state, with the staged update applied.
+The carrier phase of the boundary lane, whole cycles included, is the
+starting point of the second pass, so no carry is lost at the split. The
+split costs one cycle, and none when the boundary falls on the first lane of
+a group (measured by ``make test``, rows ``corr_split_l8`` and
+``corr_split_l4``).
+
+The boundary takes a pass of its own, without lanes, in three cases: before a
+stop, at a TIC on the boundary sample (the latch then sees the new epoch), and
+with a slew. A slew also waits for the replica window to refill at the new
+chip position and for a pass that moves the code by the slew fraction, so an
+epoch end with a slew costs 19 cycles (``make test``, row
+``corr_split_slew_l8``, a known failure).
 
 The largest code rate is 0.5 chip per sample on L1/E1 and L5/E5a and 0.25
 chip per sample on G1. The minimum epoch is 512 chips on L1/E1 and L5/E5a and
@@ -633,8 +643,9 @@ apart, so no two records ever meet at the input of a stage.
        once the late magnitude is out. Results come 50 cycles after intake.
    * - Filters
      - ``kg_loop_filter``, ``kg_loop_multiply``
-     - Carrier and code loops in 27 cycles on one shared two-stage
-       multiplier, with 48-bit sums split into halves
+     - Carrier and code loops in 28 cycles on one shared two-stage
+       multiplier. Sums are formed in 50 bits and saturated to 48, and the
+       last code sums are split into halves
    * - C/N0 and locks
      - ``kg_loop_cn0``
      - Window sums of the prompt magnitude and the phase-lock metric
@@ -654,7 +665,9 @@ The CORDIC is one pipeline of 22 stages. The first stages turn a vector in
 the left half-plane by half a cycle and bring the larger component to
 [2^31, 2^32), 16 stages iterate, and the last ones round the phase and the
 magnitude. The same stages run the linear-mode division. The angle table is
-the constant table of section 6.3 of the specification.
+the constant table of section 6.3 of the specification. Each iteration forms
+both the sum and the difference of x and y and lets the direction pick one,
+so the direction's fan-out does not lie ahead of the carry chains.
 
 The carrier loop is a third-order PLL aided by a second-order FLL, and the
 code loop is a DLL of first or second order aided by the carrier rate times
@@ -704,6 +717,12 @@ when that bit is set, the stage names the epoch that is starting, and the
 mode of that epoch after its commands is tracking or Tong. A loop slew is
 positioned by the slew positioner into the loop slew RAM, and the channel is
 not ready until that is done.
+
+The loop update for the boundary after a CARRIER_RATE or CODE_RATE command
+was worked out before the loop saw the command. The write-back that applies
+a command rate therefore keeps two bits per channel, one for each rate type,
+and the merge at the channel's next boundary drops the loop rate of a marked
+type. Every write-back that begins an epoch sets the bits anew.
 
 6 Acquisition engine
 ====================
@@ -843,10 +862,20 @@ cycle ``t``.
 A transform of fewer than ``FFT_MAX_POINTS`` points bypasses its longest
 stages. A frame of a new size enters only an idle transform, and is a
 training frame. Delay lines of 128 positions and more are one-read
-one-write RAMs, shorter ones flops. The twiddle table is an octant table of
-2,049 entries, a constant package written by ``kg_acq_fft_twiddle_gen.py``,
-and each twiddle is a complex multiply of two stages. A frame leaves a
-transform at most ``N / 2 + 160`` cycles after it enters.
+one-write RAMs, shorter ones flops. A delay line of more than 1,024
+positions is split into groups of 1,024 (eight register-file macros), each
+with its own copy of the pointers and of the input register, so that no
+flop drives the pins of more than eight macros. The read pointer is a
+counter of its own, three positions ahead of the write pointer. The twiddle
+table is an octant table of 2,049 entries, a constant package written by
+``kg_acq_fft_twiddle_gen.py``, read in quarters from copies of the entry
+register. Each twiddle is a complex multiply of four stages: byte
+products, their sums by operand byte, and the full product, carry-split
+over the last two. Every butterfly registers its input, and the delay
+enable of a stage is a register set a cycle ahead from the entry count and
+the tag. A frame leaves a transform at most ``N / 2 + 160`` cycles after
+it enters (``N / 2 + 121`` at 16,384 points, measured by
+``make test``, ``acq_fft_max16384_noise``).
 
 6.5 Block floating point
 ------------------------
@@ -868,11 +897,13 @@ exponent.
 The accumulator holds ``N`` cells of 32 bits in two single-port banks of
 ``FFT_MAX_POINTS / 4`` words of 64 bits, a word holding the two cells of one
 cycle. Pair ``t`` sits in bank ``t[0]`` at word ``t >> 1``. The write of a
-pair trails its read by five frame cycles, an odd distance, so in every
+pair trails its read by seven frame cycles, an odd distance, so in every
 cycle the read and the write fall in different banks and each bank needs
-one port. The first block of a bin sets the bin's exponent. Each later block
-aligns the cells and the new powers to the larger exponent and adds them with
-saturation.
+one port. The add is carry-split over two stages, and the compare of the
+two cells of a pair, which the peak search needs, is made in halves over
+the last two. The first block of a bin sets the bin's exponent. Each later
+block aligns the cells and the new powers to the larger exponent and adds
+them with saturation.
 
 The peak of a bin is found during the pass of its last block. Its second
 peak and noise floor need the peak, so they are found by a scan that reads
@@ -893,6 +924,12 @@ a valid bit, the size and the exponent of each. A build first clears every
 slot that shares a point with the one it writes, and sets the valid bit of
 its own slot after the second frame is stored. A search reads and a build
 writes, never both in one job, so the RAM has one port.
+
+The spectrum cache, the snapshot RAM and each accumulator bank are split
+into groups of at most 2,048 words (eight macros). Each group registers the
+access in copies of its own, so no flop drives the pins of more than eight
+macros. The register adds one cycle, so read data follows its request by
+two cycles (three for the snapshot job port, whose response is registered).
 
 6.8 Records
 -----------
@@ -1290,9 +1327,9 @@ split.
      - 512
      - 1.8%
    * - Epoch split allowance
-     - 128 x 2 cycles, 1,024-sample epochs
-     - 256
-     - 0.9%
+     - 128 x 1 cycle, 1,024-sample epochs
+     - 128
+     - 0.4%
    * - Ring writes
      - 2 copies x (128 + 64 + 32) words
      - 448
@@ -1303,11 +1340,11 @@ split.
      - 0.4%
    * - Total
      -
-     - 17,728
-     - 61.6%
+     - 17,600
+     - 61.2%
 
-Engine 0 carries the capture alone, which puts it at 62.0% and engine 1 at
-61.2% when the channels are shared evenly. Both are below the 80% target.
+Engine 0 carries the capture alone, which puts it at 61.6% and engine 1 at
+60.7% when the channels are shared evenly. Both are below the 80% target.
 With 1 ms epochs the split is almost free. The loop engine takes no engine
 cycle, because a channel that waits for its loop update is simply not
 ready.
@@ -1336,12 +1373,12 @@ condition has acquisition running, and that run has not completed yet.
 12.2 Overrun margin
 -------------------
 
-At the load above, one round of all 128 channels takes 17,728 / 2 = 8,864
-cycles, or 0.62 of a block period. A channel is thus dispatched within
+At the load above, one round of all 128 channels takes 17,600 / 2 = 8,800
+cycles, or 0.61 of a block period. A channel is thus dispatched within
 one block period of its block completing. Its next block leaves the intact
 window seven block periods after it completed (100,723 cycles, or 175 us on
 L5/E5a). That leaves about 91,900 cycles (160 us) of stall from downstream
-before a channel overruns. With 38.4% of the engines spare, a backlog of
+before a channel overruns. With 38.8% of the engines spare, a backlog of
 ``b`` blocks per channel is worked off in about 1.6 ``b`` block periods.
 L1/E1 and G1 blocks last two and four times as long.
 
@@ -1382,9 +1419,9 @@ A 41-bin, 16,384-point search with four noncoherent blocks streams
 
 This gives 2,686,976 / 1,376,256 = 1.952 samples per cycle against the 1.8
 target, and 2.39 ms per search. ``acq_engine_throughput`` measured
-1,376,503 cycles in ``ACQ_CYCLES``, which is 1.952 samples per cycle, and
-``top_acq_throughput`` measured 1,376,502 cycles at the top. The two counts
-lie 247 and 246 cycles above the table. The search reads one snapshot word
+1,376,553 cycles in ``ACQ_CYCLES``, which is 1.952 samples per cycle, and
+``top_acq_throughput`` measured 1,376,551 cycles at the top. The two counts
+lie 297 and 295 cycles above the table. The search reads one snapshot word
 every four cycles and one spectrum word every two cycles. The snapshot port
 has three cycles in four left for loads. Each accumulator bank takes one
 access per cycle.

@@ -18,8 +18,9 @@ to 14 from the second.
 
 Every finding has a covering test, run by ``make test``. Status reads
 passing where the named rows pass today, known failure where a row exists
-but is listed among the README's known issues, and planned where the unit
-that the test needs is not built yet. The findings are listed in the
+but is listed among the README's known issues, planned where the unit
+that the test needs is not built yet, and specified where the fix is a rule
+for firmware stated in the specification. The findings are listed in the
 following table.
 
 .. list-table::
@@ -217,7 +218,7 @@ are listed in the following table.
        every result finds room. The accumulator stages move only with
        input, so the tail of the last frame before a wait stays in them,
        but it closes bin b + 4 at most, never bin b. With the ring ready,
-       ``acq_engine_throughput`` still takes 1,376,503 cycles. Section 10.1
+       ``acq_engine_throughput`` still takes 1,376,553 cycles. Section 10.1
        of the specification states the wait.
      - ``acq_engine_ring_full`` (8 one-block bins of 2,048 points, ring held
        full for 6,000 cycles), ``acq_engine_throughput``
@@ -243,10 +244,11 @@ are listed in the following table.
        least 1,024 samples at the largest code rate. The positioner, the C
        model and sections 4.7 and 4.9 change together.
      - ``sched_slew_fraction`` checks the positioner's rule against the
-       testbench's own model of sections 4.7 and 4.9. The top-level case
-       ``top_channel_slew_fraction`` against the C model is not written yet,
-       because the C model does not yet follow the new rule.
-     - passing in the unit
+       testbench's own model of sections 4.7 and 4.9, and
+       ``top_channel_slew_fraction`` checks every dump of this case and of
+       slews with a fraction that leave R at the minimum against the C model
+       (``top_loop_tong_fraction`` does the same for Tong steps).
+     - passing
    * - 17
      - Records of one channel that follow each other in the dump stream. The
        loop intake holds the head record while its channel is locked, which
@@ -264,8 +266,8 @@ are listed in the following table.
        window count, so the closing dump is known when it is taken. A
        record taken 32 cycles after the one before it reads the loop state
        80 cycles after that record's intake, which is after its write-back
-       at 76, so the intake spacing already orders them. After a closing
-       dump the channel still waits 126 cycles, which section 6.1 states.
+       at 77, so the intake spacing already orders them. After a closing
+       dump the channel still waits 127 cycles, which section 6.1 states.
      - ``loop_same_channel`` (400 dumps of one channel, every gap 32 cycles
        except after a window close)
      - passing
@@ -281,13 +283,15 @@ are listed in the following table.
        the code rate.
      - Wrong result
      - A rate command that applies at x also overrides the loop rate of its
-       type at x + 1. The write-back that applies a command rate marks the
-       channel, and the merge at the next boundary drops the loop field of
-       that type. Sections 6.2 and 6.11 and the C model change with it.
-     - None exists. ``top_stage_merge`` checks a command and a loop update
-       on one epoch only. To be added: ``top_loop_rate_command``, which
-       checks the rates and LOOP flags of x and x + 1.
-     - open
+       type at x + 1, as sections 6.2 and 6.11 of the specification now
+       state. The scheduler's write-back that applies a command rate marks
+       the channel with the rate types, and the merge at the next boundary
+       drops the loop fields of those types.
+     - ``top_loop_rate_command`` (rates and LOOP flags of x and x + 1
+       against the C model), ``top_stage_merge``, and the merge reference
+       of the scheduler's unit testbench (``sched_all_e4`` and the other
+       ``sched_all`` rows)
+     - passing
    * - 19
      - Slot 1 holds a valid 2,048-point spectrum. A spectrum build of slot 1
        is started, and ABORT follows a few cycles later. The job ends
@@ -332,13 +336,15 @@ are listed in the following table.
        noise standard deviation per component the false-alarm rate of that
        dwell rises from about 1.1% to 10.5%.
      - Minor
-     - None in the RTL. Section 6.8 states that a whole-chip step on an
-       epoch shorter than the minimum plus the step lengthens the first
-       dwell after each dismissal, so firmware runs Tong search on epochs of
-       at least twice the minimum or sets the threshold for the longer
-       dwell.
-     - None exists, because ``top_loop_tong`` uses 1,023-chip epochs.
-     - open
+     - None in the RTL. Section 6.8 of the specification states that a
+       step lengthens the first dwell after each dismissal when it leaves
+       the epoch below the minimum (a forward step on an epoch shorter than
+       the minimum plus the step, or any backward step), so firmware runs
+       Tong search with a forward step on epochs of at least twice the
+       minimum or sets the threshold for the longer dwell.
+     - None, because the fix is a rule for firmware. ``top_loop_tong`` steps
+       one chip forward on 1,023-chip epochs, which lengthens no dwell.
+     - specified
    * - 22
      - Section 10 of ``doc/architecture.rst`` lists the dump queue as a
        64 x 512 RAM. The queue in the RTL (``kg_sched_dump_queue``) holds
@@ -367,7 +373,7 @@ because jobs run one at a time. The snapshot port gives a job one cycle in
 four and direct loads the rest. The search budget of 1,343,488 cycles of
 stream, 8,192 of training frame, at most 8,352 in each transform and 8,192
 for the last-bin scan comes to about 1,376,600 cycles (1.95 samples a
-cycle), against 1,376,503 measured by ``acq_engine_throughput``. Saturation
+cycle), against 1,376,553 measured by ``acq_engine_throughput``. Saturation
 on a strong peak is flagged as specified and was not shown to move the peak.
 A TIC cannot fall in a block already in an engine, because ``T`` is at least
 ``L + 64``, and two TICs 8,192 counts apart never share a block. A full

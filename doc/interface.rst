@@ -1214,6 +1214,9 @@ The notation of the following table is used throughout the section.
      - ``a`` reduced to a ``k``-bit two's complement value
    * - ``clamp(a, lo, hi)``
      - ``a`` limited to the range ``lo`` to ``hi``
+   * - ``sat_k(a)``
+     - ``clamp(a, -2^(k-1), 2^(k-1) - 1)``, the ``k``-bit two's complement
+       range
    * - ``bitlen(a)``
      - Number of bits of the unsigned value ``a`` without leading zeros
        (``bitlen(0) = 0``)
@@ -1244,7 +1247,7 @@ mark.
 The engine accepts one record every 32 core cycles. Records of one channel
 are taken at the same rate, except after a dump that closes a C/N0 window
 (section 6.6). The close sets the bandwidth entry that the next dump of the
-channel uses, so that record waits until the close is done. It is taken 126
+channel uses, so that record waits until the close is done. It is taken 127
 cycles after the closing dump at the earliest (``loop_same_channel`` in
 ``make test``).
 
@@ -1269,7 +1272,7 @@ records of the channel, in stream order.
      - 0
    * - ``c``, code rate accumulator
      - 48, signed
-     - ``CH_START_CODE_RATE * 2^16 - A(CH_START_CARRIER_RATE)``
+     - ``sat_48(CH_START_CODE_RATE * 2^16 - A(CH_START_CARRIER_RATE))``
    * - ``p``, previous four-quadrant prompt phase
      - 16, signed, with a valid mark
      - Not valid
@@ -1317,12 +1320,18 @@ records and other opcodes leave the state unchanged.
    * - CARRIER_RATE (payload ``R``, signed)
      - ``v = R * 2^16``, ``a = 0``
    * - CODE_RATE (payload ``R``, unsigned)
-     - ``c = R * 2^16 - A(floor(v / 2^16))``
+     - ``c = sat_48(R * 2^16 - A(floor(v / 2^16)))``
    * - TAP_OFFSETS
      - ``d_VE`` and ``d_VL`` from the low and high payload words, as
        ``CH_TAPS_EARLY[15:0]`` and ``CH_TAPS_LATE[31:16]``
    * - BANDWIDTH
      - ``b`` = payload [3:0]
+
+An APPLIED CARRIER_RATE or CODE_RATE record that names epoch ``x`` also
+keeps the loop rate of its type out of epoch ``x + 1`` (section 6.11). The
+update for ``x + 1`` comes from the dump of ``x - 1``, which is processed
+before the record, so its rate was worked out from the state as it stood
+before the command.
 
 A channel-stop record clears the phase lock and C/N0 lock of the channel and
 leaves the rest of its state. A new START sets the state up again.
@@ -1455,16 +1464,22 @@ A coefficient word holds an unsigned mantissa ``μ`` in [15:0] and a shift
 ``ρ = 0`` for ``σ = 0``.
 
 A dump in tracking mode updates the carrier and code loops in the order
-below. Every sum is kept as ``wrap_48``.
+below. Each sum is formed exactly and limited once, where a step says so.
 
-1. ``a = a + T(K3, φ) + T(F2, f)``
-2. ``v = v + a + T(K2, φ) + T(F1, f)``, with the new ``a``
+1. ``a = sat_48(a + T(K3, φ) + T(F2, f))``
+2. ``v = sat_48(v + a + T(K2, φ) + T(F1, f))``, with the new ``a``
 3. ``o = v + T(K1, φ)``
 4. carrier rate ``Rc = clamp(floor((o + 2^15) / 2^16), -2^31, 2^31 - 1)``
-5. ``c = c - T(D2, D)``
+5. ``c = sat_48(c - T(D2, D))``
 6. ``u = c - T(D1, D) + A(Rc)``
 7. code rate ``Rk = clamp(floor((u + 2^15) / 2^16), 0, Rmax)``, where
    ``Rmax`` is the sub-band's largest code rate (section 4.2)
+
+The accumulators therefore never wrap. ``o`` needs 49 bits and ``u`` 50
+bits, and neither is kept. A code loop pushed upward at the largest code
+rate holds ``c`` at its limit. ``Rk`` then stays at ``Rmax`` while ``A(Rc)``
+is not negative, and otherwise at most about ``-A(Rc) / 2^16`` below it,
+where a wrap would have given 0.
 
 The carrier loop is thus a third-order PLL (``K1``, ``K2``, ``K3``) aided by
 a second-order FLL (``F1``, ``F2``), and the code loop a DLL of first order
@@ -1477,7 +1492,7 @@ a second-order FLL (``F1``, ``F2``), and the code loop a DLL of first order
 The C/N0 estimate is the moment (M2M4) estimate over windows of 32 dumps of
 the prompt magnitude. Each dump, in any mode, does the following.
 
-1. If ``wc = 0``, the window shift is ``g = max(0, bitlen(M_P) - 10)``.
+1. If ``wc = 0``, the window shift is ``g = max(0, bitlen(M_P) - 8)``.
 2. ``q = min(4095, floor((M_P + ρ) / 2^g))``, with ``ρ = 2^(g-1)`` for
    ``g > 0`` and 0 otherwise.
 3. ``S2 = S2 + q^2``, ``S4 = S4 + q^4``, ``wc = wc + 1``.
@@ -1494,6 +1509,11 @@ the prompt magnitude. Each dump, in any mode, does the following.
    the ``CN0_LOCK`` threshold of entry ``b``, and cleared otherwise. The
    bandwidth entry is switched as in section 6.7. Then ``wc``, ``S2`` and
    ``S4`` return to 0.
+
+The shift brings the first dump of a window to 128 to 256, so a later dump
+can be 16 times larger before ``q`` is limited. A noise-dominated window
+needs that headroom, because a limited ``q`` lowers ``S4`` and raises the
+estimate.
 
 The logarithm ``L(x)`` of an integer ``x >= 1`` is ``256 t + LOG[f]``, where
 ``t = bitlen(x) - 1`` and ``f`` is the six bits below the leading one
@@ -1533,6 +1553,17 @@ counted. If ``M_P`` exceeds ``CH_TONG_THRESHOLD``, ``k`` increments
 * otherwise if ``k = 0``, the cell is dismissed. The update slews by the
   Tong step at ``e + 2``, ``k`` returns to the initial count, and ``h`` becomes
   ``e + 2``, so dumps of epochs before the slew are not counted.
+
+The step lengthens epoch ``e + 2`` by one epoch length whenever it leaves
+``R`` below the minimum epoch length (section 4.9). A forward step does so on
+an epoch shorter than the minimum plus the step, and a backward step always
+does. Epoch ``e + 2`` is the first dwell counted after the dismissal, and its
+prompt magnitude is held against the same ``CH_TONG_THRESHOLD`` as a dwell of
+one epoch, which raises its false-alarm rate. With the threshold at three
+times the noise standard deviation of one component, a 512-chip epoch and a
+forward step of one chip, it rises from about 1.1% to 10.5%. Firmware
+therefore runs Tong search with a forward step on epochs of at least twice
+the minimum, or sets the threshold for the longer dwell.
 
 6.9 Bump-jump
 -------------
@@ -1583,10 +1614,19 @@ Each field applies at the first sample of epoch ``e + 2`` as if a command of
 its type had named that epoch (sections 4.8 and 4.9), unless a command of the
 same type names ``e + 2``, in which case the command's value applies. The
 fields apply only when the mode in force at ``e + 2`` after its commands is
-tracking or Tong. The dump of an epoch that used a loop rate carries the LOOP
-flag. The result is the same however the engines and the loop are timed,
-because a channel with a loop update outstanding is not correlated past the
-boundary it applies to.
+tracking or Tong.
+
+A loop carrier rate is also dropped when a CARRIER_RATE command was applied
+at epoch ``e + 1``, and a loop code rate when a CODE_RATE command was. The
+channel then keeps the command's rate through ``e + 2``, and the loop rates
+of ``e + 3`` onward come from dumps processed after the command. The other
+fields of the update are not affected.
+
+The dump of an epoch that used a loop rate carries the LOOP flag, so the dump
+of ``e + 2`` carries it when either of its rates came from the loop. The
+result is the same however the engines and the loop are timed, because a
+channel with a loop update outstanding is not correlated past the boundary
+it applies to.
 
 6.12 Reset, stop and restart
 ----------------------------
@@ -1670,8 +1710,11 @@ and then carries on at its write pointer. Its writer waits meanwhile.
 A ring that firmware disables by clearing ``ENABLE`` outside the error state
 holds its writer, as a full ring does, and drops nothing. Records it took
 before the write are still written. ``RING_STATUS.FULL`` is set when no record
-slot is free, counting records already accepted but not yet written. Setting
-``ENABLE`` on a disabled ring leaves the pointers unchanged. Writing
+slot is free, counting records already accepted but not yet written. In the
+error state, and until the ring carries on after ``ENABLE`` is set again,
+only the records behind the write pointer hold slots, because the others are
+discarded. Setting ``ENABLE`` on a disabled ring leaves the pointers
+unchanged. Writing
 ``ENABLE`` = 1 to a ring that is already enabled has no effect: the ring is
 not restarted, and its pointers, queued records and ``RING_DISCARDED`` are
 unchanged.
