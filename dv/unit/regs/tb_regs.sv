@@ -79,6 +79,9 @@ module tb_regs
   logic                                                              acq_abort;
   logic                                                              acq_busy;
   logic           [                  7:0]                            acq_job;
+  logic           [                  7:0]                            acq_result;
+  logic           [                 31:0]                            acq_cycles;
+  logic           [          COUNT_W-1:0]                            acq_first;
   logic                                                              acq_done;
   acq_status_t                                                       acq_status;
   time_cfg_t                                                         time_cfg;
@@ -153,11 +156,14 @@ module tb_regs
   assign ring_progress               = source_pulse[3:0];
   assign acq_done                    = source_pulse[4];
 
-  // Job stand-in: busy and job number only
+  // Job stand-in
   always_comb begin
-    acq_status            = '0;
-    acq_status.busy       = acq_busy;
-    acq_status.job_number = acq_job;
+    acq_status             = '0;
+    acq_status.busy        = acq_busy;
+    acq_status.job_number  = acq_job;
+    acq_status.result      = acq_status_e'(acq_result);
+    acq_status.cycles      = acq_cycles;
+    acq_status.first_count = acq_first;
   end
   assign tic_done                    = source_pulse[5];
   assign event_tag                   = source_pulse[6];
@@ -472,6 +478,9 @@ module tb_regs
     add("ACQ_WINDOW", 'h071C, ACCESS_RW, 0, 32'h3FFF);
     add("ACQ_ADDR_LO", 'h0720, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("ACQ_ADDR_HI", 'h0724, ACCESS_RW, 0, 32'hFF);
+    add("ACQ_CYCLES", 'h072C, ACCESS_RO, 0, 0);
+    add("ACQ_FIRST_LO", 'h0730, ACCESS_RO, 0, 0);
+    add("ACQ_FIRST_HI", 'h0734, ACCESS_RO, 0, 0);
     add("DOPPLER_INDEX", 'h0740, ACCESS_RW, 0, 32'h3F);
     add("DOPPLER_DATA", 'h0744, ACCESS_WINDOW, 0, 0);
     for (int w = 0; w < 8; w++) begin
@@ -483,6 +492,7 @@ module tb_regs
     add("TIC_NEXT_HI", 'h080C, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("TIC_STATUS", 'h0810, ACCESS_RO, 0, 0);
     add("EVENT_CTRL", 'h0820, ACCESS_RW, 0, 32'h1);
+    add("EVENT_STATUS", 'h0828, ACCESS_RO, 0, 0);
     add("PPS_CTRL", 'h0830, ACCESS_RW, 0, 32'h1);
     add("PPS_PERIOD", 'h0834, ACCESS_RW, 0, 32'hFFFF_FFFF);
     add("PPS_FRACTION", 'h0838, ACCESS_RW, 0, 32'hFFFF_FFFF);
@@ -621,12 +631,21 @@ module tb_regs
     end
     if (address == 16'h0410) value = {23'd0, sched_status.command_level};
     if (address == 16'h0414) value = sched_status.command_refused;
-    if (address == 16'h0704) value = {16'd0, acq_job, 7'd0, acq_busy};
+    if (address == 16'h0704) value = {8'd0, acq_result, acq_job, 7'd0, acq_busy};
+    if (address == 16'h072C) value = acq_cycles;
+    if (address == 16'h0730) value = acq_first[31:0];
+    if (address == 16'h0734) value = acq_first[63:32];
     if (address == 16'h0810) begin
       value = {
-        15'd0, time_status.tic_refused, time_status.tic_number, 6'd0, time_status.tic_pending
+        15'd0,
+        time_status.tic_refused,
+        time_status.tic_number,
+        5'd0,
+        time_status.tic_armed,
+        time_status.tic_pending
       };
     end
+    if (address == 16'h0828) value = {time_status.pps_dropped, time_status.events_dropped};
     for (int r = 0; r < RINGS; r++) begin
       if (address == ring_address(r, 'h10)) value = 32'(ring_status_in[r].write_pointer);
       if (address == ring_address(r, 'h18)) begin
@@ -1231,7 +1250,10 @@ module tb_regs
       ring_status_in[r].discarded      = $urandom;
     end
     acq_job     = 8'($urandom);
-    time_status = 11'($urandom);
+    acq_result  = 8'($urandom);
+    acq_cycles  = $urandom;
+    acq_first   = {$urandom, $urandom};
+    time_status = $bits(time_status)'({$urandom, $urandom});
   endtask
 
   // Status inputs at their documented reset values
@@ -1247,6 +1269,9 @@ module tb_regs
     sched_status              = '0;
     ring_status_in            = '0;
     acq_job                   = '0;
+    acq_result                = '0;
+    acq_cycles                = '0;
+    acq_first                 = '0;
     acq_busy                  = 1'b0;
     load_busy                 = 1'b0;
     time_status               = '0;
