@@ -1,6 +1,7 @@
 -f rtl/kg_top.f
 -f rtl/common/macros/macros.f
 -f rtl/kg_top_checkers.f
+-f dv/checkers/checkers.f
 +incdir+dv/top
 dv/model/kg_model_dpi.sv
 dv/model/kg_channel_dpi.sv

@@ -5,4 +5,5 @@
 rtl/dfe/kg_dfe_trig.sv
 -f rtl/acq/acq.f
 -f rtl/acq/acq_checkers.f
+-f dv/checkers/acq.f
 dv/unit/acq/tb_acq_engine.sv

@@ -3,4 +3,5 @@
 +libext+.sv
 -f rtl/loop/loop.f
 -f rtl/loop/loop_checkers.f
+-f dv/checkers/loop.f
 dv/unit/loop/tb_loop.sv

@@ -1,0 +1,23 @@
+// ============================================================================
+// kg_acq_accum_start_checker.sv : accumulator job start rules
+// ============================================================================
+
+module kg_acq_accum_start_checker
+  import kg_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  start,
+    input logic                  busy,
+    input logic [ACQ_SIZE_W-1:0] size_log2
+);
+
+  // The bank proof assumes both, so simulation checks them
+  a_start_when_idle :
+  assert property (@(posedge clk) !(rst_n && start) || !busy);
+
+  a_start_size :
+  assert property (@(posedge clk)
+    !(rst_n && start) || (size_log2 >= ACQ_SIZE_W'(ACQ_LOG2_MIN) && size_log2 <= ACQ_SIZE_W'(ACQ_LOG2_MAX)));
+
+endmodule
