@@ -206,26 +206,49 @@ mutants:
 	@dv/mutants/run.sh
 
 # ============================================================================
-# Line and branch coverage (outside CI)
+# Line and branch coverage
 # ============================================================================
 
 COVERAGE_DIR        := $(BUILD)/coverage
 COVERAGE_TARGET     := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
-# The top-level testbench becomes one coroutine of some 300,000 lines, which
-# the C++ compiler takes over half an hour to optimize. The models are
-# therefore compiled without optimization.
+COVERAGE_PLAN       := doc/verification.rst
+COVERAGE_TIMEOUT    := 3600
+# The models are compiled without optimization. At -O1 the unit rows ran
+# about seven times faster, but one file of the acquisition testbench's model
+# took over 14 minutes of processor time to compile.
 COVERAGE_FLAGS      := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 dv/coverage.vlt
+# Bound checkers and cover points that every coverage model compiles
+COVERAGE_EXTRA_LISTS := dv/checkers/checkers.f dv/cover/cover.f
+# The subset that fits CI. Each parameter set is a model of its own, about
+# a minute of processor time to build, so every testbench runs the parameter
+# set of its first row only. The top-level testbench keeps its tasks and
+# functions as functions of their own, because inlined into one process
+# it becomes one function too large to compile. It runs the rows below,
+# the shortest in the simulator that reach the top and the ring, because
+# its model ran two to ten times slower than the simulator. It is built at
+# -O1, which cost half as much again to build and ran six times faster.
+COVERAGE_ONE_BUILD   := all
+COVERAGE_SKIP_TOPS   :=
+COVERAGE_SPLIT_TOPS  := tb_top
+COVERAGE_SPLIT_FLAGS := -fno-inline-funcs -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS OPT_FAST=-O1
+COVERAGE_TOP_ROWS    := ^top_(register_map|sample_stats|resets|clock_stop|interrupts|load|time_pps|time_event|acq_raw_capture|acq_errors|channel_queue_retire)$$
 
 .PHONY: coverage
 coverage:
 	@COVERAGE_DIR=$(COVERAGE_DIR) COVERAGE_TARGET=$(COVERAGE_TARGET) \
-	COVERAGE_EXCLUSIONS=$(COVERAGE_EXCLUSIONS) COVERAGE_FLAGS='$(COVERAGE_FLAGS)' \
+	COVERAGE_EXCLUSIONS=$(COVERAGE_EXCLUSIONS) COVERAGE_PLAN=$(COVERAGE_PLAN) \
+	COVERAGE_FLAGS='$(COVERAGE_FLAGS)' COVERAGE_EXTRA_LISTS='$(COVERAGE_EXTRA_LISTS)' \
+	COVERAGE_ONE_BUILD='$(COVERAGE_ONE_BUILD)' COVERAGE_SKIP_TOPS='$(COVERAGE_SKIP_TOPS)' \
+	COVERAGE_SPLIT_TOPS='$(COVERAGE_SPLIT_TOPS)' COVERAGE_SPLIT_FLAGS='$(COVERAGE_SPLIT_FLAGS)' \
+	COVERAGE_TOP_ROWS='$(COVERAGE_TOP_ROWS)' \
+	COVERAGE_BUILD_TIMEOUT=$(COVERAGE_TIMEOUT) \
 	COVERAGE_JOBS=$(NPROC) dv/coverage.sh
 
 # ============================================================================
-# Formal proofs at small sizes (outside CI)
+# Formal proofs at small sizes
 # ============================================================================
 
 FORMAL_DIR     := $(BUILD)/formal

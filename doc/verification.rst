@@ -183,9 +183,11 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
    * - ``tb_acq_search``
      - Doppler mixer, spectrum product and build, cache, power,
        accumulator, peaks, replica
-     - Reference in the testbench
+     - Reference in the testbench, and for built code spectra the
+       transform of the C model
      - Doppler lists, cache slots, spectrum builds, accumulation with
-       exponent alignment, aborts, replicas
+       exponent alignment, aborts, replicas, code spectra built through
+       the forward transform
    * - ``tb_time``
      - ``kg_time``
      - TIC, event and PPS references in the testbench
@@ -329,7 +331,9 @@ checkers and their main properties are listed in the following table.
    * - ``kg_time_checker``, ``kg_time_slots_checker``
      - Ring handshake, two live TICs at least the spacing apart, a TIC
        completes only when every pending channel has its record out, the
-       PPS error changes only at an edge
+       PPS error changes only at an edge, a stopped channel has left
+       active, a channel skipped as a late starter writes back no block at
+       or before its TIC block
    * - ``kg_dma_checker``
      - AXI4 handshakes held, burst shape and 4 KB rule, at most eight reads
        and eight writes outstanding, write pointer moves only past OKAY
@@ -402,10 +406,10 @@ no logic can rely on initial values. Every testbench has a cycle watchdog
 that fails the run. The runner stops a run after 600 s of wall-clock time
 and reports TIMEOUT, and reports a run that does not compile as
 BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays in the
-table and does not fail ``make test``. One row is marked so today
-(``top_acq_resets``). ``top_channel_deadline``, ``top_overrun_seed7``,
-``acq_model_detection``, ``top_time_tic_stop_pending`` and
-``top_notch_pulsed``, marked so before, are now expected to pass.
+table and does not fail ``make test``. Three rows are marked so today
+(``acq_model_detection``, ``top_acq_resets`` and
+``top_time_tic_stop_pending``). ``top_channel_deadline`` and
+``top_overrun_seed7``, marked so before, are now expected to pass.
 
 1.7 Mutants
 -----------
@@ -512,6 +516,222 @@ did not build or their line went are recorded in the table's header. CI runs
 ``make mutants`` on the joined rows. The outcomes above are those recorded
 in the table.
 
+1.8 Formal proofs
+-----------------
+
+The properties that simulation misses most easily are proved with
+SymbiYosys at small sizes: order, single ownership, records neither lost
+nor duplicated, and progress within a bound. Each harness in ``formal/``
+wraps one RTL module, starts it in reset and leaves its inputs free, apart
+from the assumptions given below. A ``prove`` task is unbounded. A ``bmc``
+task is bounded, and its depth is given. Each file also has a cover task,
+which shows that the properties are reached. ``make formal`` runs every task
+of every file and fails on any result but a pass, so an undecided proof or a
+time-out (1,800 s for one file) fails it. The proofs are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 20 39 22
+
+   * - File
+     - Module and size
+     - Properties
+     - Assumptions
+   * - ``kg_fifo.sby``
+     - ``kg_fifo``, 2, 3 and 4 entries
+     - Count, no overflow or underflow, full throughput, two tagged words
+       leave in order with their data, ports closed in reset
+     - None
+   * - ``kg_async_fifo.sby``
+     - ``kg_async_fifo``, 4 entries, two free clocks
+     - Two tagged words leave in order with their data, no overflow or
+       underflow, Gray pointers step one bit, ports closed in reset
+     - Each side leaves reset once, no clear
+   * - ``kg_cdc_handshake.sby``
+     - ``kg_cdc_handshake``, two free clocks
+     - One pulse per accepted word with its data, one word in flight,
+       delivery within a bound of destination edges, ports closed in reset
+     - Each side leaves reset once
+   * - ``kg_cmdq_links.sby``
+     - ``kg_cmdq_links``, 3 lists of 4 entries (``prove``, k-induction) and
+       of 8 entries (``bmc``, depth 10)
+     - Every entry counted once, list ends owned by their list, a link
+       never leaves its list
+     - A take only with a free entry, a release only from a nonempty list,
+       never both in one cycle
+   * - ``kg_sched_pick.sby``
+     - ``kg_sched_pick``, 16 channels, 4 engines
+     - At most one engine holds a channel, a pick was ready and is not
+       held, a channel that stays ready while nothing lags is picked before
+       every other channel has been picked once
+     - Picks only out of reset and while an engine is free
+   * - ``kg_sched_dump_queue.sby``
+     - ``kg_sched_dump_queue``, 3 sources, 2 entries, 2-bit records
+     - Records leave in the order of their source handshakes, none lost or
+       duplicated, one handshake a cycle, a waiting source taken after at
+       most two other records
+     - None
+   * - ``kg_time_event.sby``
+     - ``kg_time_event``, free FIFO ready
+     - No write to a full FIFO, a drop counted only when the FIFO is full
+       and saturating, event numbers running on through drops, every rising
+       edge written or counted within two cycles and nothing else, the tag
+       holding the count of its edge or the edge after, no tag or drop
+       after four samples of a cleared enable
+     - None
+   * - ``kg_acq_accum.sby``
+     - ``kg_acq_accum``, banks of 4 words, frames of 2 to 8,192 pairs in
+       powers of two
+     - No read and write of one bank in one cycle, one read and one write
+       a cycle at most
+     - Whole frames back to back, no input after the last frame, a start
+       only while idle
+   * - ``kg_loop.sby``
+     - ``kg_loop``, 2 channels, ``bmc`` to depth 112
+     - Records leave the ring port in the order they were taken, none lost
+       or duplicated, each tracking or Tong dump answered by one stage write
+       for its channel in the same order, both offered within 81 cycles of
+       intake while no output has stalled
+     - Dump, command and stop records name a channel of the build
+
+The edge count of ``kg_time_event`` is checked only while the enable and the
+count have been valid at every sample since reset and every pulse has lasted
+two samples, because the specification allows a missed edge otherwise. In
+``kg_loop`` the record fields that steer the engine are compared (kind,
+band, channel, status and opcode), and the phase-lock flag, which the engine
+rewrites, is left out. Records are taken every 32 cycles at most and reach
+the ports 77 cycles later (the cover task reaches both handshakes in step
+78), so the depth of 112 takes two records through both output ports, and
+no slot is reused within it. The unbounded ``pdr`` engine had not finished
+the loop engine after 30 minutes, and each step of the bounded proof past
+112 took minutes. The channel assumption covers only the records that
+select channel state, because other kinds pass through the engine as they
+are and the loop testbench sends them with random channel fields, also
+past the channels of a 16-channel build.
+
+Each proved property is also written as a concurrent assertion that runs in
+simulation. For the first five proofs of the table these are in the unit
+checkers ``kg_fifo_checker``, ``kg_async_fifo_checker``,
+``kg_cdc_handshake_checker``, ``kg_cmdq_checker`` and ``kg_sched_checker``.
+The bank properties of the accumulator are ``a_bank_apart``, ``a_one_read``
+and ``a_one_write`` of ``kg_acq_accum_checker``, which also asserts its
+frame assumptions. The dump queue, event tagger and loop engine proofs
+instantiate the checker modules of ``dv/checkers/``, whose properties are
+clocked assertions of one expression, a form that the proof tool, the
+simulator and Verilator accept, so the same text is proved and simulated.
+A bind file beside each checker binds it into its unit, and
+``kg_acq_accum_start_checker`` checks the start assumption of the
+accumulator. Each unit has its own list (``dv/checkers/sched.f``,
+``time.f``, ``loop.f`` and ``acq.f``), which the file lists of its unit
+testbenches name, and ``dv/checkers/checkers.f`` names all four for the
+top-level testbench and the coverage models.
+
+Each new proof was also run on copies of the tree with a planted fault,
+and failed on each: a grant mask and a data select of the dump queue, a
+drop counted with room in the FIFO, a write to a full FIFO and a lost edge
+detector in the event tagger, the bank of the accumulator's write, and the
+channel of the loop engine's stage write taken from the ring pointer.
+
+The results are listed in the following table, as measured by
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - File
+     - Tasks and bounds
+     - Result
+   * - ``kg_fifo.sby``
+     - ``prove`` at 2, 3 and 4 entries (``abc pdr``), cover to step 24
+     - Pass
+   * - ``kg_async_fifo.sby``
+     - ``prove`` (``abc pdr``), cover to step 40
+     - Pass
+   * - ``kg_cdc_handshake.sby``
+     - ``prove`` (``abc pdr``), cover to step 40
+     - Pass
+   * - ``kg_cmdq_links.sby``
+     - ``prove`` at 4 entries (k-induction, ``smtbmc``), ``bmc`` at 8
+       entries to depth 10 (``abc bmc3``), cover to step 24
+     - Pass
+   * - ``kg_sched_pick.sby``
+     - ``prove`` of ownership and of fairness (``abc pdr``), cover to step
+       40
+     - Pass
+   * - ``kg_sched_dump_queue.sby``
+     - ``prove`` (``abc pdr``), cover to step 24
+     - Pass
+   * - ``kg_time_event.sby``
+     - ``prove`` (``abc pdr``), cover to step 24
+     - Pass
+   * - ``kg_acq_accum.sby``
+     - ``prove`` (``abc pdr``), cover to step 40
+     - Pass
+   * - ``kg_loop.sby``
+     - ``bmc`` to depth 112 (``abc bmc3``), cover to step 85
+     - Pass (see below)
+
+With two jobs on the lightly loaded shared machine, ``make formal`` took
+548 s of wall-clock time and 1,169 s of processor time. The loop engine's
+file sets that time, and its cover task takes longer than its bounded proof.
+After the channel assumption of the loop engine was narrowed to dump,
+command and stop records, its ``bmc`` task alone was run again by ``sby``
+and passed to depth 112 in 506 s of processor time. The cover task was not
+run again, because a weaker assumption keeps every trace that reached the
+covers before. A run of the loop engine's file by ``formal/run_proofs.sh``
+on the heavily loaded machine was stopped at the 1,800 s limit, which fails
+the target, so the limit leaves no margin on a shared machine.
+
+1.9 Run time in CI
+------------------
+
+CI runs ``make lint test elab mutants`` today. Coverage and the proofs join
+it once ``make coverage`` passes with the top-level rows on the tree. The
+times that are known of each target are listed in the following table, for
+the eight-core machine that CI runs on. Every figure was taken while other
+work shared the machine, so the wall-clock times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Target
+     - Measured
+     - Share of a CI run on eight cores
+   * - ``lint``
+     - 55 s, 102 s of processor time
+     - 1 minute
+   * - ``test``
+     - About 7,750 s of row time, the sum over the rows of the shortest
+       passing run of each in the runner's logs; the top-level rows take
+       7,020 s of it
+     - About 16 minutes
+   * - ``elab``
+     - 2 s
+     - Under a minute
+   * - ``mutants``
+     - 105 s, 247 s of processor time
+     - 2 minutes
+   * - ``formal``
+     - 548 s, 1,169 s of processor time, the loop engine's file alone
+       about 500 s
+     - 9 minutes
+   * - ``coverage``
+     - 3,650 s of processor time for 29 models and 157 rows, eleven of
+       them top-level (2,381 s of wall-clock time with two jobs, heavily
+       loaded)
+     - 8 minutes
+
+The estimate comes to some 36 minutes, past the half hour that CI aims
+at. The cut that keeps the rule
+measured is made in coverage, which runs the unit rows of one parameter set
+per testbench and only the short top-level rows of ``COVERAGE_TOP_ROWS``
+(section 3.1), and in the order of the targets: the proofs spend most of
+their time in one file on one core, so they are to run beside coverage,
+not after it.
+
 2 Test plan
 ===========
 
@@ -553,10 +773,10 @@ planned, which do not exist yet.
      - Each reset alone, in mid-traffic, and an access in the first cycle
        after it ends
      - ``top_resets``, ``top_resets_channels``, ``top_sample_restart``,
-       ``top_loop_reset``, ``top_acq_resets`` (known failure),
-       ``top_time_resets``, ``regs_*``, ``ingest_resets*``, ``dma_seed*``,
+       ``top_loop_reset``, ``top_acq_resets``, ``top_time_resets``,
+       ``regs_*``, ``ingest_resets*``, ``dma_seed*``, ``dma_reset_*``,
        ``cmdq_seed*``, ``corr_restart_*``, ``loop_reset``, ``acq_reset``,
-       ``time_resets``, ``mitig_random_*``, ``dfe_seed*``,
+       ``time_resets*``, ``mitig_random_*``, ``dfe_seed*``,
        ``common_async_fifo_*``, ``common_cdc_handshake_*``
      -
    * - 3.1, 3.2
@@ -567,8 +787,9 @@ planned, which do not exist yet.
    * - 3.3
      - Timebase restart, restart count and opening bound
      - ``ingest_resets*``, ``ingest_enable*``,
-       ``ingest_restart_short_reset``, ``ingest_all_random``,
-       ``top_sample_restart``, ``top_resets``, ``top_resets_channels``
+       ``ingest_restart_short_reset``, ``ingest_adc_reset_one_edge``,
+       ``ingest_all_random``, ``top_sample_restart``, ``top_resets``,
+       ``top_resets_channels``
      -
    * - 3.4
      - Clock-stop watchdog
@@ -757,8 +978,8 @@ planned, which do not exist yet.
    * - 10
      - Search throughput and detection
      - ``acq_engine_throughput*``, ``top_acq_throughput``,
-       ``acq_model_detection``, ``top_acq_search_*``
-     -
+       ``acq_model_detection`` (known failure)
+     - ``top_acq_match``
    * - 11.1
      - TIC generation, spacing, periodic TICs and refusal
      - ``time_tic_rounding``, ``time_tic_periodic``, ``time_all_*``,
@@ -810,8 +1031,8 @@ table with their tests.
      - ``cmdq_*``, ``sched_all_*``, ``top_channel_queue_retire``,
        ``top_queue_full``
      -
-   * - Full ring
-     - ``dma_*``, ``top_ring_full``
+   * - Full ring, and ``FULL`` in the error state
+     - ``dma_*``, ``dma_full_error``, ``top_ring_full``
      -
    * - Records for a ring that firmware has disabled
      - ``dma_*``
@@ -851,7 +1072,7 @@ table with their tests.
    * - A START near a TIC, a channel that starts after a TIC sample, a
        pending channel that stops before latching
      - ``time_tic_pending``, ``top_time_tic_late_start``,
-       ``top_time_tic_stop_pending``
+       ``top_time_tic_stop_pending`` (known failure)
      -
    * - A ``PPS_STEP`` less than 16 counts before an edge, event and PPS
        FIFOs full
@@ -985,23 +1206,229 @@ the following table.
 3.1 Line and branch coverage
 ----------------------------
 
-Coverage closure needs 90% of the lines and branches of the RTL, with every
-exclusion given with its reason in ``dv/coverage_exclusions.txt``, and a hit
-on every cover point of section 3.2. ``make coverage`` runs the test rows
-under Verilator, because the simulator used by ``make test`` counts no line
-or branch coverage, and prints the figures per unit. It is outside CI. No
-coverage figure has been recorded yet.
+Line and branch coverage is measured with Verilator, because the simulator
+counts none. The testbenches of ``make test`` build under Verilator with the
+unit checkers, the checkers of ``dv/checkers/`` and the cover modules of
+``dv/cover/``, and the testbench and model files are left out of the counts
+(``dv/coverage.vlt``). ``make coverage`` builds one model for each testbench
+and parameter set, runs the rows on it, merges their data and prints, for
+each unit folder of ``rtl/``, the lines and branches hit against the target
+of 90%, then every line and branch missed, then the cover points of section
+3.2. Checker and bind files and the RAM macro models are not counted, and a
+unit with a file that no model elaborates falls short of the target. Each
+exclusion is a file, a line range and a reason in
+``dv/coverage_exclusions.txt``, and an exclusion that matches nothing fails
+the run.
+
+The rows that ``make coverage`` runs are a subset of the test tables, chosen
+to fit CI, as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Rows
+     - Run
+     - Reason
+   * - Unit rows of the first parameter set listed for their testbench
+     - Yes
+     -
+   * - Unit rows of the other parameter sets (``param:`` overrides)
+     - No
+     - Each parameter set is a model of its own, about a minute of
+       processor time to build.
+   * - Rows of ``tb_top`` that ``COVERAGE_TOP_ROWS`` in the Makefile
+       names
+     - Yes
+     -
+   * - Other rows of ``tb_top``
+     - No
+     - The model of the top-level testbench runs two to ten times slower
+       than the simulator, and the other rows take one to four minutes in
+       the simulator.
+   * - ``known-fail`` rows
+     - No
+     - A failing run writes no coverage data.
+
+Verilator inlines every task and function into the process that calls it.
+The top-level testbench then becomes one function of some 190 MB of C++,
+which took 11 minutes to generate, and its compile was stopped after 34
+minutes of processor time and 5 GB. Its model is therefore built with ``-fno-inline-funcs``, which keeps each
+task and function as a function of its own, so the model is 43 MB of C++.
+Verilator reports every such function that reads or writes a variable of
+its module (warning IMPURE), because it cannot order those accesses against
+other processes. The warning is waived for this model alone
+(``COVERAGE_SPLIT_FLAGS``), because the tasks are called from the test
+process, which waits on clock edges, and no RTL file raises it. The model is
+compiled at ``-O1``, where the unit models use ``-O0``, as the following
+table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Model of ``tb_top``
+     - Build
+     - ``top_register_map``
+     - ``top_sample_stats``
+   * - ``-O0``
+     - 256 s, 0.6 GB
+     - 20 s, pass
+     - Over 180 s, stopped
+   * - ``-O1``
+     - 352 s, 0.6 GB
+     - 3.5 s, pass
+     - 46 s, pass
+   * - Simulator
+     -
+     - 2 s
+     - 4 s
+
+The times are processor time, and a build takes 25 s more to generate the
+C++. The simulator's times are the wall-clock times of the shortest passing
+runs of ``make test`` on this tree. The top-level rows in ``COVERAGE_TOP_ROWS``
+are those that take the least time in the simulator.
+
+A row with the ``random-state`` flag starts from zeros under coverage,
+because Verilator randomizes the start state of the whole model, testbench
+included. Randomized so, ``acq_search_random_state_replica`` ran into its
+cycle watchdog, although it passes in the simulator. ``make test`` runs
+these rows from a random start of the design alone.
+
+``make coverage`` fails on a unit below 90% of its lines or of its
+branches, on a cover point of section 3.2 that exists and is missed, and
+when it cannot complete its report: a missing tool, file list or exclusion
+file, a model that does not build within 3,600 s, a row that fails or runs
+past the runner's limit, a line of coverage data or of the cover point
+tables that cannot be parsed, or an exclusion that matches nothing.
+
+The figures are listed in the following table, as measured by
+``make coverage`` with the subset above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 26 14 18
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+     - Excluded
+     - Result
+   * - ``acq``
+     - 2,102 of 2,128 (98.8%)
+     - 692 of 701 (98.7%)
+     - 0
+     - Met
+   * - ``cmdq``
+     - 389 of 401 (97.0%)
+     - 112 of 118 (94.9%)
+     - 0
+     - Met
+   * - ``codemem``
+     - 49 of 49 (100.0%)
+     - 18 of 18 (100.0%)
+     - 0
+     - Met
+   * - ``common``
+     - 149 of 149 (100.0%)
+     - 76 of 76 (100.0%)
+     - 48
+     - Met
+   * - ``corr``
+     - 971 of 984 (98.7%)
+     - 291 of 302 (96.4%)
+     - 0
+     - Met
+   * - ``dfe``
+     - 214 of 214 (100.0%)
+     - 52 of 54 (96.3%)
+     - 0
+     - Met
+   * - ``dma``
+     - 234 of 234 (100.0%)
+     - 81 of 82 (98.8%)
+     - 0
+     - Met
+   * - ``ingest``
+     - 281 of 281 (100.0%)
+     - 96 of 96 (100.0%)
+     - 0
+     - Met
+   * - ``loop``
+     - 794 of 831 (95.5%)
+     - 290 of 298 (97.3%)
+     - 0
+     - Met
+   * - ``mitig``
+     - 435 of 441 (98.6%)
+     - 135 of 140 (96.4%)
+     - 0
+     - Met
+   * - ``regs``
+     - 490 of 491 (99.8%)
+     - 165 of 166 (99.4%)
+     - 0
+     - Met
+   * - ``replica``
+     - 288 of 291 (99.0%)
+     - 123 of 124 (99.2%)
+     - 0
+     - Met
+   * - ``ring``
+     - 91 of 91 (100.0%)
+     - 48 of 48 (100.0%)
+     - 0
+     - Met
+   * - ``sched``
+     - 871 of 887 (98.2%)
+     - 328 of 344 (95.3%)
+     - 0
+     - Met
+   * - ``time``
+     - 572 of 595 (96.1%)
+     - 156 of 162 (96.3%)
+     - 0
+     - Met
+   * - ``top``
+     - 5 of 5 (100.0%)
+     - 2 of 2 (100.0%)
+     - 0
+     - Met
+
+The run built 29 models in 595 s of wall-clock time (910 s of processor
+time) and ran 157 rows in 1,786 s (2,740 s of processor time) with two jobs,
+while the machine was heavily loaded. It hit 36 of the 54 cover points of
+section 3.2, 15 are unmet as that section lists, and three that exist were
+missed (``c_retire_with_entries``, ``c_back_to_back`` and
+``c_abort_search``). One row failed, ``top_resets``, on the time checker's
+``a_stop_after_active`` after its one-period ADC reset, although it passes
+in the simulator. Its cause has not been found. The run therefore failed.
+The points of the common unit that are excluded are the bodies of the RAM
+wrappers' elaboration-time functions.
+
+An earlier run of the unit rows alone, on an earlier tree, failed on
+``regs_random_state_smallest``. Under Verilator the row draws its own
+random sequence from the seed. A write of ``48b3339c`` with strobes ``0111``
+to ``0x082b`` was answered OKAY where the testbench expected SLVERR. The address is ``EVENT_STATUS``, a read-only register, so OKAY is
+the answer that section 8.1 of the interface specification gives. The
+register testbench lacked ``EVENT_STATUS``, ``ACQ_CYCLES``, ``ACQ_FIRST_LO``
+and ``ACQ_FIRST_HI`` and took their addresses for holes. It now models all
+four, the ``ARMED`` bit of ``TIC_STATUS`` and the ``RESULT`` field of
+``ACQ_STATUS``, and drives every status field that they read at random.
 
 3.2 Cover points
 ----------------
 
 The cover points that coverage closure must hit are listed in the following
-table. The rows whose state reads exists are the ``cover property``
-statements in the checkers today. No other cover point exists in ``rtl/``
-or ``dv/``.
-A point inside a generate loop is hit once per instance (per sub-band or
-per read port). Covergroups use plain coverpoints and crosses without
-``binsof``, because the coverage run ignores it.
+table. A point whose state reads exists is a ``cover property`` or
+covergroup of a unit checker, or of a cover module in ``dv/cover/`` that
+only the coverage models compile. ``make coverage`` reads the name, module
+and state of every row and reports each. A point inside a generate loop must
+be hit in every iteration (per sub-band or per read port), and a covergroup
+in every bin. Covergroups use plain coverpoints and crosses without
+``binsof``, because the coverage run ignores it. A point that exists and is
+missed fails ``make coverage``. A point whose state reads unmet does not,
+and its reason is given in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -1101,109 +1528,182 @@ per read port). Covergroups use plain coverpoints and crosses without
      - The acquisition port is served ahead of engine 0
      - ``kg_ring_checker``
      - exists
+   * - ``c_abort_search``
+     - An abort clears the search path while a frame is valid
+     - ``kg_acq_control_checker``
+     - exists
+   * - ``c_record_stall``
+     - An acquisition record waits on the ring writer
+     - ``kg_acq_control_checker``
+     - exists
+   * - ``c_back_to_back``
+     - Two transforms leave in consecutive cycles
+     - ``kg_acq_fft_checker``
+     - exists
+   * - ``c_size_change``
+     - A transform of another size starts without retraining
+     - ``kg_acq_fft_checker``
+     - exists
+   * - ``c_bin_boundary``
+     - A frame starts while the last bin is still written
+     - ``kg_acq_accum_checker``
+     - exists
+   * - ``c_overrun``
+     - The capture check finds its samples overwritten
+     - ``kg_acq_capture_checker``
+     - exists
+   * - ``c_peak_and_scan``
+     - One item feeds the peak of a bin and the scan of the bin before
+     - ``kg_acq_peak_checker``
+     - exists
+   * - ``c_word_change``
+     - The streamed replica moves to its next code word
+     - ``kg_acq_replica_checker``
+     - exists
    * - ``c_consecutive_picks``
      - Two engines take channels in consecutive cycles
      - ``kg_sched_checker``
-     - planned
+     - unmet
    * - ``c_window_edge``
      - A channel is dispatched with its next block at ``B - 6``
      - ``kg_sched_checker``
-     - planned
+     - unmet
    * - ``c_epoch_end_lane``
      - An epoch ends on lane ``l``, for each lane
      - ``kg_corr_checker``
-     - planned
+     - unmet
    * - ``c_slot_overwritten``
      - The end-of-block slot check finds the block overwritten
      - ``kg_corr_checker``
-     - planned
+     - unmet
    * - ``c_ring_full``
      - A ring writer waits on a full ring
-     - ``kg_dma_checker``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``c_writes_outstanding_max``
      - Eight writes outstanding
-     - ``kg_dma_checker``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``c_reads_outstanding_max``
      - Eight reads outstanding
-     - ``kg_dma_checker``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``c_error_in_flight``
      - An error response while later records of the ring are in flight
-     - ``kg_dma_checker``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``c_blank_hold``
      - A sample blanked by the hold count alone
-     - ``kg_mitig_checker``
-     - planned
+     - ``kg_blanker_cover``
+     - exists
    * - ``c_scale_step``
      - The adaptive scale steps up, and steps down
-     - ``kg_mitig_checker``
-     - planned
+     - ``kg_requant_cover``
+     - exists
    * - ``c_halfband_saturate``
      - A half-band output saturates
-     - ``kg_dfe_checker``
-     - planned
+     - ``kg_halfband_cover``
+     - exists
    * - ``c_load_wait``
      - A code-memory load write waits behind a client read
      - ``kg_codemem_checker``
-     - planned
+     - unmet
    * - ``cg_epoch_end``
      - Lane of each epoch end, crossed with a rate command naming the next
        epoch
      - ``tb_corr``
-     - planned
+     - unmet
    * - ``cg_slew``
      - Slew direction, crossed with primary wraps crossed (none, one,
        several), secondary wrap crossed, and lengthened epoch
      - ``tb_corr``
-     - planned
+     - unmet
    * - ``cg_tic``
      - Lane of the TIC sample, crossed with its word in the block (first,
        inner, last)
      - ``tb_corr``
-     - planned
+     - unmet
    * - ``cg_status``
      - Each command status, crossed with the opcode
      - ``tb_cmdq``
-     - planned
+     - unmet
    * - ``cg_stop_reason``
      - Each stop reason, with and without commands queued
      - ``tb_sched``
-     - planned
+     - unmet
    * - ``cg_reset_phase``
      - Core reset in each AXI4-Lite phase and ADC reset while samples
        stream, each followed by an access in the first cycle
      - ``tb_top``
-     - planned
+     - unmet
    * - ``cg_interrupt``
      - Each ``INT_STATUS`` source raised, masked and cleared, on its output
      - ``tb_top``
-     - planned
+     - unmet
    * - ``cg_axi_response``
      - OKAY, SLVERR and DECERR on ring writes and on loads
-     - ``tb_top``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``cg_clock_stop``
      - Clock stops shorter and longer than ``STOP_TIMEOUT``, and
        ``ENABLE`` cleared during a stop
      - ``tb_top``
-     - planned
+     - unmet
    * - ``cg_record_kind``
      - Every record kind in its ring
-     - ``tb_top``
-     - planned
+     - ``kg_dma_cover``
+     - exists
    * - ``cg_acq_job``
      - Job type, crossed with ``N`` at 1,024 and ``FFT_MAX_POINTS``, ``K``
        at 1 and 15, 1 and 64 bins, and abort
      - Acquisition testbench
-     - planned
+     - unmet
    * - ``cg_tic_request``
      - One-shot, periodic and ``TIC_NOW`` TICs, a refused third TIC, and a
        pending channel that stops
      - Time unit testbench
-     - planned
+     - unmet
+
+The cover points that are unmet are listed with their reasons in the
+following table. Each stands in the known issues until it is met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Reason
+   * - ``c_consecutive_picks``
+     - No cover property is written in the scheduler checker yet.
+   * - ``c_window_edge``
+     - No cover property is written in the scheduler checker yet.
+   * - ``c_epoch_end_lane``
+     - No cover property is written in the engine checker yet.
+   * - ``c_slot_overwritten``
+     - No cover property is written in the engine checker yet.
+   * - ``c_load_wait``
+     - Cannot be hit as described, because the code memory grants a load
+       request ahead of every client read.
+   * - ``cg_epoch_end``
+     - The covergroup is not written yet.
+   * - ``cg_slew``
+     - The covergroup is not written yet.
+   * - ``cg_tic``
+     - The covergroup is not written yet.
+   * - ``cg_status``
+     - The covergroup is not written yet.
+   * - ``cg_stop_reason``
+     - The covergroup is not written yet.
+   * - ``cg_reset_phase``
+     - The covergroup is not written yet.
+   * - ``cg_interrupt``
+     - The covergroup is not written yet.
+   * - ``cg_clock_stop``
+     - The covergroup is not written yet.
+   * - ``cg_acq_job``
+     - The covergroup is not written yet.
+   * - ``cg_tic_request``
+     - The covergroup is not written yet.
 
 4 Targets
 =========
@@ -1240,26 +1740,30 @@ that row has measured it, from the row's log.
    * - A 41-bin, 16,384-point search sustains at least 1.8 samples per
        cycle
      - ``make test``, row ``acq_engine_throughput``
-     - Measured: 1,376,503 cycles in ``ACQ_CYCLES``, 1.952 samples per
+     - Measured: 1,376,553 cycles in ``ACQ_CYCLES``, 1.952 samples per
        cycle. ``top_acq_throughput`` measured 1.952 at the top as well.
    * - At 42 dB-Hz (1 ms coherent, four noncoherent), at least 95% of 200
        seeded cases detected with code phase within one sample and Doppler
        within one bin, scored on the bit-exact model. The RTL matches the
        model on ten cases, and misses are printed.
      - ``make test``, rows ``acq_model_detection`` (model) and
-       ``top_acq_search_l1``, ``top_acq_search_g1``,
-       ``top_acq_search_l1_fft4096`` (design against the model)
-     - Measured: 200 of 200 found, with N = 4,096 (four samples a chip),
-       four blocks and 21 bins of 500 Hz. The design matched the model on
-       every record of twelve searches.
+       ``top_acq_match`` (planned)
+     - Not yet measured. ``acq_model_detection`` is a known failure: its
+       last run ended at the 600 s limit after 67 of the 200 cases, each
+       printed as a miss with a peak of zero. ``top_acq_match`` does not
+       exist yet.
 
 5 Not covered yet
 =================
 
 The following is not covered by any test today.
 
-* ``top_acq_resets`` is a known failure.
-* Both waivers of the mutant table are used.
+* The detection target and the ten-case match of the design against the
+  model (section 4).
+* The occupancy target with acquisition running (section 4).
+* ``acq_model_detection``, ``top_acq_resets`` and
+  ``top_time_tic_stop_pending`` are known failures.
+* Mutant ``m035`` survives its test, and both waivers are used.
 * The tests named as planned in section 2, among them the wait of a channel
   on an incomplete block, a push of a failing command to a full queue at the
   top, a ring that firmware keeps disabled, and a write of ``ENABLE`` to an
@@ -1269,6 +1773,17 @@ The following is not covered by any test today.
   same arithmetic, and no test compares them.
 * The checkers of the loop engine, the time unit and the notches hold no
   cover property.
+* ``make coverage`` runs only the top-level rows that ``COVERAGE_TOP_ROWS``
+  names and no unit rows of further parameter sets (section 3.1), so code
+  that only other parameter sets elaborate is not counted.
+* ``make coverage`` fails on this tree, on the row ``top_resets`` and on
+  three missed cover points (section 3.1), so coverage and the proofs are
+  not part of CI.
+* ``top_resets`` fails under the coverage model on ``a_stop_after_active``
+  and passes in the simulator (section 3.1).
+* The cover points that section 3.2 lists as unmet.
+* The loop engine proof is bounded at depth 112, which takes two records
+  through the engine.
 * The corner-case counts printed by ``tb_corr`` and ``tb_sched`` are not
   required to be non-zero.
 * The throughput figures that ``tb_corr`` prints read signals inside the

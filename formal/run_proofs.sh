@@ -38,7 +38,11 @@ mkdir -p "$out_dir"
 tasks=()
 for file in "${files[@]}"; do
   name=$(basename "$file" .sby)
-  for task in $(sby --dumptasks "$file"); do
+  if ! file_tasks=$(sby --dumptasks "$file" 2>&1) || [ -z "$file_tasks" ]; then
+    echo "formal: $file gives no task list: $file_tasks" >&2
+    exit 1
+  fi
+  for task in $file_tasks; do
     if [ -n "$pattern" ] && ! [[ "${name}_$task" =~ $pattern ]]; then
       continue
     fi
@@ -50,7 +54,8 @@ if [ ${#tasks[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Tasks of one file run in one process, because they share a status database
+# Tasks of one file run in one process, two at a time, because they share a
+# status database
 run_file() {
   local file=$1
   local name
@@ -67,13 +72,21 @@ run_file() {
     return 0
   fi
   rm -rf "$out_dir/$name"
-  timeout "$timeout_s" sby -f -j "$jobs" --prefix "$out_dir/$name" "$file" "${selected[@]}" \
+  timeout "$timeout_s" sby -f -j 2 --prefix "$out_dir/$name" "$file" "${selected[@]}" \
     >"$out_dir/$name.log" 2>&1
   echo $? >"$out_dir/$name.rc"
 }
 
+# Files run in parallel up to the job count
+start=$SECONDS
+running=0
 for file in "${files[@]}"; do
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
   run_file "$file" &
+  running=$((running + 1))
 done
 wait
 
@@ -120,6 +133,7 @@ for entry in "${tasks[@]}"; do
   printf '%-34s %-16s %-8s %-18s %s\n' "${name}_$task" "$engine" "$result" "$bound" "$seconds"
 done
 
+echo "formal: ${#tasks[@]} tasks in $((SECONDS - start)) s"
 if [ "$failed" -ne 0 ]; then
   echo "formal: FAILED (logs in $out_dir)"
   exit 1
