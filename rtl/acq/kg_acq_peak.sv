@@ -313,14 +313,55 @@ module kg_acq_peak
   logic   [   NOISE_LOW_W:0] noise_low_sum;
   logic   [NOISE_HIGH_W-1:0] noise_high_next;
 
-  // The noise sum is carry-split: the carry of the low half joins the high
-  // half one cycle later.
   assign second_next = (term_first_second_q || (second_candidate_q > second_q)) ?
       second_candidate_q : second_q;
-  assign noise_low_sum = {1'b0, (term_first_low_q ? '0 : noise_low_q)} +
-      {1'b0, noise_term_q[NOISE_LOW_W-1:0]};
-  assign noise_high_next = (term_first_high_q ? '0 : noise_high_q + NOISE_HIGH_W'(noise_carry_q)) +
-      NOISE_HIGH_W'(noise_term_q[TERM_W:NOISE_LOW_W]);
+
+  // The noise sum is carry-split: the carry of the low half joins the high
+  // half one cycle later. Each half is a carry-select add of two quarters,
+  // and the first term of a bin bypasses the adders instead of clearing
+  // their inputs. The keep attributes stop synthesis from merging the
+  // quarters back into one carry chain.
+  localparam int LOW_QUARTER_W = NOISE_LOW_W / 2;
+  localparam int LOW_UPPER_W = NOISE_LOW_W - LOW_QUARTER_W;
+  localparam int HIGH_QUARTER_W = NOISE_HIGH_W / 2;
+  localparam int HIGH_UPPER_W = NOISE_HIGH_W - HIGH_QUARTER_W;
+
+  logic [ NOISE_LOW_W-1:0] low_term;
+  logic [NOISE_HIGH_W-1:0] high_term;
+
+  assign low_term  = noise_term_q[NOISE_LOW_W-1:0];
+  assign high_term = NOISE_HIGH_W'(noise_term_q[TERM_W:NOISE_LOW_W]);
+
+  // Low half
+  (* keep *)logic [LOW_QUARTER_W:0] low_quarter;
+  (* keep *)logic [  LOW_UPPER_W:0] low_upper_carry0;
+  (* keep *)logic [  LOW_UPPER_W:0] low_upper_carry1;
+
+  assign low_quarter = {1'b0, noise_low_q[LOW_QUARTER_W-1:0]} + {1'b0, low_term[LOW_QUARTER_W-1:0]};
+  assign low_upper_carry0 = {1'b0, noise_low_q[NOISE_LOW_W-1:LOW_QUARTER_W]} +
+      {1'b0, low_term[NOISE_LOW_W-1:LOW_QUARTER_W]};
+  assign low_upper_carry1 = {1'b0, noise_low_q[NOISE_LOW_W-1:LOW_QUARTER_W]} +
+      {1'b0, low_term[NOISE_LOW_W-1:LOW_QUARTER_W]} + (LOW_UPPER_W + 1)'(1);
+  assign noise_low_sum = term_first_low_q ? {1'b0, low_term} : {
+    (low_quarter[LOW_QUARTER_W] ? low_upper_carry1 : low_upper_carry0),
+    low_quarter[LOW_QUARTER_W-1:0]
+  };
+
+  // High half
+  (* keep *)logic [HIGH_QUARTER_W:0] high_quarter;
+  (* keep *)logic [HIGH_UPPER_W-1:0] high_upper_carry0;
+  (* keep *)logic [HIGH_UPPER_W-1:0] high_upper_carry1;
+
+  assign high_quarter = {1'b0, noise_high_q[HIGH_QUARTER_W-1:0]} +
+      {1'b0, high_term[HIGH_QUARTER_W-1:0]} + (HIGH_QUARTER_W + 1)'(noise_carry_q);
+  assign high_upper_carry0 = noise_high_q[NOISE_HIGH_W-1:HIGH_QUARTER_W] +
+      high_term[NOISE_HIGH_W-1:HIGH_QUARTER_W];
+  assign high_upper_carry1 = noise_high_q[NOISE_HIGH_W-1:HIGH_QUARTER_W] +
+      high_term[NOISE_HIGH_W-1:HIGH_QUARTER_W] + HIGH_UPPER_W'(1);
+  assign noise_high_next = term_first_high_q ? high_term : {
+    (high_quarter[HIGH_QUARTER_W] ? high_upper_carry1 : high_upper_carry0),
+    high_quarter[HIGH_QUARTER_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (term_valid_q) begin

@@ -157,19 +157,28 @@ module kg_loop_cordic
   //
   // Both the sum and the difference are formed, and the direction only picks
   // one, so its fan-out runs beside the carry chains instead of ahead of
-  // them. The keep attributes stop synthesis from folding each pair back
-  // into one add-subtract with the direction at its inputs.
+  // them. Each of the four adds is split into halves, with the upper half
+  // formed for both carries and picked by the carry of the lower half. The
+  // keep attributes stop synthesis from folding the pairs back into one
+  // add-subtract with the direction at its inputs, and the halves back into
+  // one carry chain.
+  localparam int LOW_W = CORDIC_W / 2;
+  localparam int HIGH_W = CORDIC_W - LOW_W;
 
   for (genvar step = 0; step < CORDIC_STEPS; step++) begin : gen_step
-    lane_t                      lane;
-    logic signed [CORDIC_W-1:0] x_shifted;
-    logic signed [CORDIC_W-1:0] y_shifted;
-    (* keep *) logic signed [CORDIC_W-1:0] x_plus;
-    (* keep *) logic signed [CORDIC_W-1:0] x_minus;
-    (* keep *) logic signed [CORDIC_W-1:0] y_plus;
-    (* keep *) logic signed [CORDIC_W-1:0] y_minus;
-    logic                       rotate_down;
-    logic        [ ANGLE_W-1:0] z_next;
+    lane_t                                    lane;
+    logic signed [CORDIC_W-1:0]               x_shifted;
+    logic signed [CORDIC_W-1:0]               y_shifted;
+    logic        [         3:0][CORDIC_W-1:0] augend;
+    logic        [         3:0][CORDIC_W-1:0] addend;
+    logic        [         3:0]               carry_in;
+    logic        [         3:0][CORDIC_W-1:0] sum;
+    logic signed [CORDIC_W-1:0]               x_plus;
+    logic signed [CORDIC_W-1:0]               x_minus;
+    logic signed [CORDIC_W-1:0]               y_plus;
+    logic signed [CORDIC_W-1:0]               y_minus;
+    logic                                     rotate_down;
+    logic        [ ANGLE_W-1:0]               z_next;
 
     if (step == 0) begin : gen_first
       assign lane   = normal_q;
@@ -187,10 +196,37 @@ module kg_loop_cordic
     assign y_shifted   = lane.y >>> step;
     assign rotate_down = !lane.y[CORDIC_W-1];
 
-    assign x_plus      = lane.x + y_shifted;
-    assign x_minus     = lane.x - y_shifted;
-    assign y_plus      = lane.y + x_shifted;
-    assign y_minus     = lane.y - x_shifted;
+    // Operands, a difference as the sum with the complement and a carry in
+    assign augend[0]   = lane.x;
+    assign addend[0]   = y_shifted;
+    assign carry_in[0] = 1'b0;
+    assign augend[1]   = lane.x;
+    assign addend[1]   = ~y_shifted;
+    assign carry_in[1] = 1'b1;
+    assign augend[2]   = lane.y;
+    assign addend[2]   = x_shifted;
+    assign carry_in[2] = 1'b0;
+    assign augend[3]   = lane.y;
+    assign addend[3]   = ~x_shifted;
+    assign carry_in[3] = 1'b1;
+
+    for (genvar index = 0; index < 4; index++) begin : gen_add
+      (* keep *) logic [LOW_W:0] low;
+      (* keep *) logic [HIGH_W-1:0] high_carry0;
+      (* keep *) logic [HIGH_W-1:0] high_carry1;
+
+      assign low = {1'b0, augend[index][LOW_W-1:0]} + {1'b0, addend[index][LOW_W-1:0]} +
+          (LOW_W + 1)'(carry_in[index]);
+      assign high_carry0 = augend[index][CORDIC_W-1:LOW_W] + addend[index][CORDIC_W-1:LOW_W];
+      assign high_carry1 = augend[index][CORDIC_W-1:LOW_W] + addend[index][CORDIC_W-1:LOW_W] +
+          HIGH_W'(1);
+      assign sum[index] = {(low[LOW_W] ? high_carry1 : high_carry0), low[LOW_W-1:0]};
+    end
+
+    assign x_plus  = sum[0];
+    assign x_minus = sum[1];
+    assign y_plus  = sum[2];
+    assign y_minus = sum[3];
 
     lane_t next;
 
