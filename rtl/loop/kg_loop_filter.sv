@@ -210,46 +210,119 @@ module kg_loop_filter
   // Carrier loop
   // ==========================================================================
 
-  // Sums are formed in 50 bits and limited to 48 once they are complete.
-  // Each partial sum has its own register, which keeps operand selects off
-  // the adders.
-  exact_t                     rate_part_q;
-  exact_t                     rate_sum_q;
+  // Sums are formed in 50 bits and limited to 48 once they are complete. A
+  // sum in progress is kept as a low half with its carry out and a high half
+  // still without that carry, so each term costs one 25-bit add per half and
+  // the last carry is taken in the step that completes the sum.
+  localparam int EXACT_W = ACC_W48 + 2;
+  localparam int LOW_W = 25;
+  localparam int HIGH_W = EXACT_W - LOW_W;
+
+  typedef logic [LOW_W-1:0] half_t;
+  typedef logic [LOW_W:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
+
+  function automatic low_t low_sum(input half_t left, input half_t right);
+    return {1'b0, left} + {1'b0, right};
+  endfunction
+
+  function automatic high_t high_sum(input high_t left, input high_t right, input logic carry);
+    return left + right + high_t'(carry);
+  endfunction
+
+  function automatic exact_t settle_sum(input high_t high, input low_t low);
+    return {high + high_t'(low[LOW_W]), low[LOW_W-1:0]};
+  endfunction
+
+  // The top bit of a low difference is its borrow
+  function automatic low_t low_difference(input half_t left, input half_t right);
+    return {1'b0, left} - {1'b0, right};
+  endfunction
+
+  function automatic exact_t settle_difference(input high_t high, input low_t low);
+    return {high - high_t'(low[LOW_W]), low[LOW_W-1:0]};
+  endfunction
+
+  half_t                      term_low;
+  high_t                      term_high;
+  half_t                      rate_low;
+  high_t                      rate_high;
+  half_t                      frequency_low;
+  high_t                      frequency_high;
+  half_t                      rate_new_low;
+  high_t                      rate_new_high;
+  half_t                      frequency_new_low;
+  high_t                      frequency_new_high;
+  half_t                      proportional_low;
+  high_t                      proportional_high;
+
+  low_t                       rate_part_low_q;
+  high_t                      rate_part_high_q;
+  low_t                       rate_sum_low_q;
+  high_t                      rate_sum_high_q;
   wide_t                      rate_new_q;
-  exact_t                     frequency_part_q;
-  exact_t                     frequency_loop_q;
-  exact_t                     frequency_sum_q;
+  low_t                       frequency_part_low_q;
+  high_t                      frequency_part_high_q;
+  low_t                       frequency_loop_low_q;
+  high_t                      frequency_loop_high_q;
+  low_t                       frequency_sum_low_q;
+  high_t                      frequency_sum_high_q;
   wide_t                      frequency_new_q;
   wide_t                      proportional_q;
-  exact_t                     output_q;
+  logic        [   LOW_W+1:0] output_low_q;
+  high_t                      output_high_q;
+  exact_t                     output_sum;
   logic signed [ACC_W48-14:0] carrier_wide;
+
+  // Operand halves
+  assign {term_high, term_low} = exact_t'(term_q);
+  assign {rate_high, rate_low} = exact_t'(frequency_rate_q);
+  assign {frequency_high, frequency_low} = exact_t'(frequency_q);
+  assign {rate_new_high, rate_new_low} = exact_t'(rate_new_q);
+  assign {frequency_new_high, frequency_new_low} = exact_t'(frequency_new_q);
+  assign {proportional_high, proportional_low} = exact_t'(proportional_q);
+
+  // o + 2^15, which 50 bits hold because o needs 49
+  assign output_sum = {
+    output_high_q + high_t'(output_low_q[LOW_W+1:LOW_W]), output_low_q[LOW_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (step_q[5]) begin
-      rate_part_q <= exact_t'(frequency_rate_q) + exact_t'(term_q);
+      rate_part_low_q  <= low_sum(rate_low, term_low);
+      rate_part_high_q <= high_sum(rate_high, term_high, 1'b0);
     end
     if (step_q[6]) begin
-      rate_sum_q <= rate_part_q + exact_t'(term_q);
+      rate_sum_low_q  <= low_sum(rate_part_low_q[LOW_W-1:0], term_low);
+      rate_sum_high_q <= high_sum(rate_part_high_q, term_high, rate_part_low_q[LOW_W]);
     end
     if (step_q[7]) begin
-      rate_new_q       <= saturate_48(rate_sum_q);
-      frequency_part_q <= exact_t'(frequency_q) + exact_t'(term_q);
+      rate_new_q            <= saturate_48(settle_sum(rate_sum_high_q, rate_sum_low_q));
+      frequency_part_low_q  <= low_sum(frequency_low, term_low);
+      frequency_part_high_q <= high_sum(frequency_high, term_high, 1'b0);
     end
     if (step_q[8]) begin
-      frequency_loop_q <= frequency_part_q + exact_t'(term_q);
+      frequency_loop_low_q <= low_sum(frequency_part_low_q[LOW_W-1:0], term_low);
+      frequency_loop_high_q <= high_sum(
+          frequency_part_high_q, term_high, frequency_part_low_q[LOW_W]
+      );
     end
     if (step_q[9]) begin
-      frequency_sum_q <= frequency_loop_q + exact_t'(rate_new_q);
-      proportional_q  <= term_q;
+      frequency_sum_low_q <= low_sum(frequency_loop_low_q[LOW_W-1:0], rate_new_low);
+      frequency_sum_high_q <= high_sum(
+          frequency_loop_high_q, rate_new_high, frequency_loop_low_q[LOW_W]
+      );
+      proportional_q <= term_q;
     end
     if (step_q[10]) begin
-      frequency_new_q <= saturate_48(frequency_sum_q);
+      frequency_new_q <= saturate_48(settle_sum(frequency_sum_high_q, frequency_sum_low_q));
     end
     if (step_q[11]) begin
-      output_q <= exact_t'(frequency_new_q) + exact_t'(proportional_q);
+      output_low_q  <= {2'b00, frequency_new_low} + {2'b00, proportional_low} + (LOW_W + 2)'(32768);
+      output_high_q <= high_sum(frequency_new_high, proportional_high, 1'b0);
     end
     if (step_q[12]) begin
-      carrier_wide <= round_rate(output_q);
+      carrier_wide <= {output_sum[EXACT_W-1], output_sum[EXACT_W-1:16]};
     end
     if (step_q[13]) begin
       if (carrier_wide > 35'sh0_7FFF_FFFF) begin
@@ -266,65 +339,103 @@ module kg_loop_filter
   // Code loop and aiding
   // ==========================================================================
 
-  localparam int LOW_W = 25;
-  localparam int HIGH_W = ACC_W48 + 3 - LOW_W;
+  localparam int AIDING_HIGH_W = ACC_W48 - LOW_W;
+  localparam int CODE_HIGH_W = EXACT_W + 1 - LOW_W;
 
-  exact_t                     code_sum_q;
-  wide_t                      code_new_q;
-  wide_t                      dll_term_q;
-  exact_t                     code_part_q;
-  wide_t                      aiding_sum_q;
-  logic        [     LOW_W:0] code_low_q;
-  logic        [     LOW_W:0] seed_low_q;
-  logic signed [ACC_W48-14:0] code_wide;
-  exact_t                     seed_sum_q;
-  wide_t                      seed_q;
+  half_t                           code_low;
+  high_t                           code_high;
+  half_t                           code_new_low;
+  high_t                           code_new_high;
+  half_t                           dll_term_low;
+  high_t                           dll_term_high;
 
-  // u + 2^15 and the seed are added in two halves on consecutive steps, the
-  // rounding constant riding in the low half.
-  logic [ACC_W48+2:0] code_addend;
-  logic [ACC_W48+2:0] aiding_addend;
-  logic [ACC_W48+2:0] seed_addend;
-  logic [ACC_W48+2:0] aiding_inverse;
+  low_t                            code_sum_low_q;
+  high_t                           code_sum_high_q;
+  wide_t                           code_new_q;
+  wide_t                           dll_term_q;
+  low_t                            code_part_low_q;
+  high_t                           code_part_high_q;
+  exact_t                          code_part_q;
+  low_t                            aiding_low_q;
+  logic        [AIDING_HIGH_W-1:0] aiding_high_q;
+  low_t                            aiding_sum_low_q;
+  logic        [AIDING_HIGH_W-1:0] aiding_sum_high_q;
+  wide_t                           aiding_sum;
+  logic        [          LOW_W:0] code_low_q;
+  logic signed [        EXACT_W:0] code_sum;
+  logic        [          LOW_W:0] seed_low_q;
+  logic signed [     ACC_W48-14:0] code_wide;
+  exact_t                          seed_sum_q;
+  wide_t                           seed_q;
 
-  assign code_addend    = (ACC_W48 + 3)'(code_part_q);
-  assign aiding_addend  = (ACC_W48 + 3)'(aiding_sum_q);
-  assign seed_addend    = (ACC_W48 + 3)'({1'b0, seed_code_q, 16'd0});
+  assign {code_high, code_low}         = exact_t'(code_q);
+  assign {code_new_high, code_new_low} = exact_t'(code_new_q);
+  assign {dll_term_high, dll_term_low} = exact_t'(dll_term_q);
+  assign aiding_sum                    = {aiding_sum_high_q, aiding_sum_low_q[LOW_W-1:0]};
+
+  // u + 2^15 and the seed are added in two halves on consecutive steps. The
+  // aiding sum carries the rounding constant of u, so the seed takes it too.
+  logic [EXACT_W:0] code_addend;
+  logic [EXACT_W:0] aiding_addend;
+  logic [EXACT_W:0] seed_addend;
+  logic [EXACT_W:0] aiding_inverse;
+
+  assign code_addend = (EXACT_W + 1)'(code_part_q);
+  assign aiding_addend = (EXACT_W + 1)'(aiding_sum);
+  assign seed_addend = (EXACT_W + 1)'({1'b0, seed_code_q, 16'h8000});
   assign aiding_inverse = ~aiding_addend;
+
+  assign code_sum = {
+    code_addend[EXACT_W:LOW_W] + aiding_addend[EXACT_W:LOW_W] + CODE_HIGH_W'(code_low_q[LOW_W]),
+    code_low_q[LOW_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (step_q[10]) begin
-      code_sum_q <= exact_t'(code_q) - exact_t'(term_q);
+      code_sum_low_q  <= low_difference(code_low, term_low);
+      code_sum_high_q <= code_high - term_high;
     end
     if (step_q[11]) begin
-      code_new_q <= saturate_48(code_sum_q);
+      code_new_q <= saturate_48(settle_difference(code_sum_high_q, code_sum_low_q));
       dll_term_q <= term_q;
     end
     if (step_q[12]) begin
-      code_part_q <= exact_t'(code_new_q) - exact_t'(dll_term_q);
+      code_part_low_q  <= low_difference(code_new_low, dll_term_low);
+      code_part_high_q <= code_new_high - dll_term_high;
     end
+    if (step_q[13]) begin
+      code_part_q <= settle_difference(code_part_high_q, code_part_low_q);
+    end
+
+    // A(Rc) + 2^15 from its four partial products
     if (step_q[19]) begin
-      aiding_sum_q <= ACC_W48'(term_q[31:16]);
+      aiding_low_q  <= low_t'(term_q[31:16]) + low_t'(32768);
+      aiding_high_q <= '0;
     end
     if (step_q[20] || step_q[21]) begin
-      aiding_sum_q <= aiding_sum_q + term_q;
+      aiding_low_q <= low_sum(aiding_low_q[LOW_W-1:0], term_q[LOW_W-1:0]);
+      aiding_high_q <= aiding_high_q + term_q[ACC_W48-1:LOW_W] +
+          AIDING_HIGH_W'(aiding_low_q[LOW_W]);
     end
     if (step_q[22]) begin
-      aiding_sum_q <= aiding_sum_q + (term_q <<< 16);
+      aiding_sum_low_q <= low_sum(aiding_low_q[LOW_W-1:0], {term_q[LOW_W-17:0], 16'd0});
+      aiding_sum_high_q <= aiding_high_q + term_q[ACC_W48-17:LOW_W-16] +
+          AIDING_HIGH_W'(aiding_low_q[LOW_W]);
     end
     if (step_q[23]) begin
-      code_low_q <= {1'b0, code_addend[LOW_W-1:0]} + {1'b0, aiding_addend[LOW_W-1:0]} +
-          (LOW_W + 1)'(32768);
+      aiding_sum_high_q <= aiding_sum_high_q + AIDING_HIGH_W'(aiding_sum_low_q[LOW_W]);
+    end
+
+    if (step_q[23]) begin
+      code_low_q <= low_sum(code_addend[LOW_W-1:0], aiding_addend[LOW_W-1:0]);
       seed_low_q <= {1'b0, seed_addend[LOW_W-1:0]} + {1'b0, aiding_inverse[LOW_W-1:0]} +
           (LOW_W + 1)'(1);
     end
     if (step_q[24]) begin
-      code_wide <= {
-        code_addend[ACC_W48+2:LOW_W] + aiding_addend[ACC_W48+2:LOW_W] + HIGH_W'(code_low_q[LOW_W]),
-        code_low_q[LOW_W-1:16]
-      };
+      code_wide <= (ACC_W48 - 13)'(code_sum >>> 16);
       seed_sum_q <= exact_t'({
-        seed_addend[ACC_W48+2:LOW_W] + aiding_inverse[ACC_W48+2:LOW_W] + HIGH_W'(seed_low_q[LOW_W]),
+        seed_addend[EXACT_W:LOW_W] + aiding_inverse[EXACT_W:LOW_W] +
+            CODE_HIGH_W'(seed_low_q[LOW_W]),
         seed_low_q[LOW_W-1:0]
       });
     end
