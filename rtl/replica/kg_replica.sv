@@ -67,33 +67,33 @@ module kg_replica
   // The window index and subcarrier signs of every tap are registered
   // before the window is read. The window moves and repositions one cycle
   // later with them, so each pass still reads the window at its own base.
-  logic                                                               stage_valid_q;
-  logic                                                               stage_slot_q;
-  logic             [    ADVANCE_W-1:0]                               stage_advance_q;
-  modulation_e                                                        stage_modulation_q;
-  logic             [    NUM_LANES-1:0][TAPS-1:0][WINDOW_INDEX_W-1:0] stage_index_q;
-  logic             [    NUM_LANES-1:0][TAPS-1:0]                     stage_sc1_q;
-  logic             [    NUM_LANES-1:0][TAPS-1:0]                     stage_sc6_q;
-  logic             [    NUM_LANES-1:0][TAPS-1:0]                     stage_zero_q;
-  logic                                                               reposition_q;
-  logic                                                               reposition_slot_q;
-  logic             [CODE_LENGTH_W-1:0]                               reposition_chip_q;
-  component_state_t                                                   reposition_pilot_q;
-  component_state_t                                                   reposition_data_q;
+  logic                                                                    stage_slot_q;
+  modulation_e                                                             stage_modulation_q;
+  logic             [    NUM_LANES-1:0][     TAPS-1:0][WINDOW_INDEX_W-1:0] stage_index_q;
+  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_sc1_q;
+  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_sc6_q;
+  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_zero_q;
+  logic             [        SLOTS-1:0]                                    reposition_q;
+  logic             [        SLOTS-1:0][ADVANCE_W-1:0]                     window_advance_q;
+  logic                                                                    reposition_slot_q;
+  logic             [CODE_LENGTH_W-1:0]                                    reposition_chip_q;
+  component_state_t                                                        reposition_pilot_q;
+  component_state_t                                                        reposition_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      stage_valid_q <= 1'b0;
-      reposition_q  <= 1'b0;
+      reposition_q     <= '0;
+      window_advance_q <= '0;
     end else begin
-      stage_valid_q <= pass_valid;
-      reposition_q  <= reposition;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        reposition_q[slot]     <= reposition && (reposition_slot == 1'(slot));
+        window_advance_q[slot] <= (pass_valid && (pass_slot == 1'(slot))) ? pass_advance : '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     stage_slot_q       <= pass_slot;
-    stage_advance_q    <= pass_advance;
     stage_modulation_q <= modulation;
     reposition_slot_q  <= reposition_slot;
     reposition_chip_q  <= reposition_chip;
@@ -122,7 +122,7 @@ module kg_replica
     end
   end
 
-  assign repositioned      = reposition_q;
+  assign repositioned      = |reposition_q;
   assign repositioned_slot = reposition_slot_q;
 
   // ==========================================================================
@@ -146,14 +146,14 @@ module kg_replica
         .load_chip(load_chip),
         .load_pilot(load_pilot),
         .load_data(load_data),
-        .reposition(reposition_q && (reposition_slot_q == 1'(slot))),
+        .reposition(reposition_q[slot]),
         .reposition_chip(reposition_chip_q),
         .reposition_pilot(reposition_pilot_q),
         .reposition_data(reposition_data_q),
         .ready(ready[slot]),
         .prompt_pilot_secondary(prompt_pilot_secondary[slot]),
         .prompt_data_secondary(prompt_data_secondary[slot]),
-        .advance((stage_valid_q && (stage_slot_q == 1'(slot))) ? stage_advance_q : '0),
+        .advance(window_advance_q[slot]),
         .pilot_window(pilot_window[slot]),
         .data_window(data_window[slot]),
         .chips_available(chips_available[slot]),

@@ -19,12 +19,15 @@ module kg_replica_source
     input logic      [         CODEMEM_W-1:0] secondary_word,
 
     input logic                                 load,
-    input logic             [CODE_LENGTH_W-1:0] load_chip,
+    input logic                                 load_reposition,
+    input logic             [CODE_LENGTH_W-1:0] start_chip,
+    input logic             [CODE_LENGTH_W-1:0] reposition_chip,
     input component_state_t                     load_state,
 
     output logic [          3:0]                  head_value,
     output logic [          3:0][SECONDARY_W-1:0] head_secondary,
     output logic [          5:0]                  head_available,
+    output logic                                  head_four,
     input  logic [ADVANCE_W-1:0]                  head_take,
 
     input  logic             [ADVANCE_W-1:0] tail_advance,
@@ -54,6 +57,7 @@ module kg_replica_source
 
   chip_sum_t                     length_q;
   logic      [CODE_LENGTH_W-1:0] length_last_q;  // L - 1
+  logic      [CODE_LENGTH_W-1:0] length_back_q           [STEPS-1];  // L - 2 - i
   logic                          length_three_q;
   logic      [  SECONDARY_W-1:0] secondary_last_q;
   logic                          active_q;
@@ -68,8 +72,11 @@ module kg_replica_source
 
   always_ff @(posedge clk) begin
     if (load) begin
-      length_q         <= CHIP_SUM_W'(length);
-      length_last_q    <= length - 1'b1;
+      length_q      <= CHIP_SUM_W'(length);
+      length_last_q <= length - 1'b1;
+      for (int back = 0; back < STEPS - 1; back++) begin
+        length_back_q[back] <= length - CODE_LENGTH_W'(back + 2);
+      end
       length_three_q   <= (length == CODE_LENGTH_W'(3));
       secondary_last_q <= SECONDARY_W'(secondary_length - 8'd1);
     end
@@ -131,6 +138,41 @@ module kg_replica_source
     return wraps;
   endfunction
 
+  // The distance after each step is taken from the last wrap ahead of it,
+  // or else from the register, so the steps do not chain a decrement each.
+  function automatic logic [CODE_LENGTH_W-1:0] to_wrap_after(
+      input logic [CODE_LENGTH_W-1:0] to_wrap, input logic [STEPS-1:0] wraps, input int steps,
+      input logic [CODE_LENGTH_W-1:0] last, input logic [CODE_LENGTH_W-1:0] back[STEPS-1]);
+    logic [CODE_LENGTH_W-1:0] distance;
+    distance = to_wrap - CODE_LENGTH_W'(steps);
+    for (int step = 0; step < steps; step++) begin
+      if (wraps[step]) begin
+        distance = (step == steps - 1) ? last : back[steps-2-step];
+      end
+    end
+    return distance;
+  endfunction
+
+  // The secondary index after each step is picked from the index one and
+  // two wraps on. Only the three-chip code wraps twice, at steps 0 and 3.
+  function automatic logic [SECONDARY_W-1:0] secondary_after(
+      input logic [SECONDARY_W-1:0] index, input logic [STEPS-1:0] wraps, input int steps,
+      input logic [SECONDARY_W-1:0] last);
+    logic [SECONDARY_W-1:0] once;
+    logic [SECONDARY_W-1:0] twice;
+    logic                   wrapped;
+    once    = secondary_step(index, last);
+    twice   = secondary_step(once, last);
+    wrapped = 1'b0;
+    for (int step = 0; step < steps; step++) begin
+      wrapped = wrapped || wraps[step];
+    end
+    if ((steps == STEPS) && wraps[0] && wraps[STEPS-1]) begin
+      return twice;
+    end
+    return wrapped ? once : index;
+  endfunction
+
   logic  [        STEPS-1:0] head_wrap;
   logic  [        STEPS-1:0] tail_wrap;
   walk_t                     head_next;
@@ -166,6 +208,14 @@ module kg_replica_source
         secondary_last_q,
         length_last_q
       );
+      head_after[step+1].secondary =
+          secondary_after(head_q.secondary, head_wrap, step + 1, secondary_last_q);
+      tail_after[step+1].secondary =
+          secondary_after(tail_q.secondary, tail_wrap, step + 1, secondary_last_q);
+      head_after[step+1].to_wrap =
+          to_wrap_after(head_q.to_wrap, head_wrap, step + 1, length_last_q, length_back_q);
+      tail_after[step+1].to_wrap =
+          to_wrap_after(tail_q.to_wrap, tail_wrap, step + 1, length_last_q, length_back_q);
     end
   end
 
@@ -189,9 +239,34 @@ module kg_replica_source
     end
   end
 
-  assign load_to_wrap = length - 1'b1 - load_chip;
+  // Each load chip has its own adds, and the late reposition strobe only
+  // picks one of the finished sums.
+  typedef struct packed {
+    logic [CODEMEM_BIT_ADDR_W-1:0] fetch_bit;
+    chip_sum_t                     period_room;
+    logic [CODE_LENGTH_W-1:0]      to_wrap;
+  } position_t;
 
-  assign tail_state   = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
+  function automatic position_t position_at(input logic [CODE_LENGTH_W-1:0] chip,
+                                            input logic [CODE_LENGTH_W-1:0] code_length,
+                                            input logic [CODEMEM_BIT_ADDR_W-1:0] start);
+    position_t position;
+    position.fetch_bit   = start + CODEMEM_BIT_ADDR_W'(chip);
+    position.period_room = CHIP_SUM_W'(code_length) - CHIP_SUM_W'(chip);
+    position.to_wrap     = code_length - 1'b1 - chip;
+    return position;
+  endfunction
+
+  position_t start_position;
+  position_t reposition_position;
+  position_t load_position;
+
+  assign start_position = position_at(start_chip, length, base);
+  assign reposition_position = position_at(reposition_chip, length, base);
+  assign load_position = load_reposition ? reposition_position : start_position;
+  assign load_to_wrap = load_position.to_wrap;
+
+  assign tail_state = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
 
   // ==========================================================================
   // Memory fetch
@@ -214,6 +289,7 @@ module kg_replica_source
   logic                                                  alloc_index_q;
   logic                                                  fill_index_q;
   logic                                                  read_index_q;
+  logic      [          SEGMENTS-1:0]                    read_select_q;
   logic      [                   1:0]                    allocated_q;
   logic      [                   2:0]                    outstanding_q;
   logic      [                   2:0]                    discard_q;
@@ -222,7 +298,9 @@ module kg_replica_source
   logic      [ $clog2(QUEUE + 1)-1:0]                    unload;
 
   // The next bit address and the chips left in the period are kept as
-  // registers, so a request needs no add before its size is known.
+  // registers, so a request needs no add before its size is known. A
+  // segment that does not end the period runs to the end of its word, so
+  // the next address is the following word.
   assign fetch_offset      = fetch_bit_q[WORD_OFFSET_W-1:0];
   assign fetch_addr        = fetch_bit_q[CODEMEM_BIT_ADDR_W-1:WORD_OFFSET_W];
   assign word_room         = SEGMENT_W'(CODEMEM_W) - SEGMENT_W'(fetch_offset);
@@ -251,6 +329,7 @@ module kg_replica_source
       alloc_index_q   <= 1'b0;
       fill_index_q    <= 1'b0;
       read_index_q    <= 1'b0;
+      read_select_q   <= SEGMENTS'(1);
       allocated_q     <= '0;
       segment_ready_q <= '0;
     end else begin
@@ -263,6 +342,7 @@ module kg_replica_source
       end
       if (segment_done) begin
         read_index_q                  <= !read_index_q;
+        read_select_q                 <= {read_select_q[SEGMENTS-2:0], read_select_q[SEGMENTS-1]};
         segment_ready_q[read_index_q] <= 1'b0;
       end
       allocated_q <= allocated_q + 2'(fetch_take) - 2'(segment_done);
@@ -271,17 +351,19 @@ module kg_replica_source
 
   always_ff @(posedge clk) begin
     if (load) begin
-      fetch_bit_q   <= base + CODEMEM_BIT_ADDR_W'(load_chip);
-      period_room_q <= CHIP_SUM_W'(length) - CHIP_SUM_W'(load_chip);
+      fetch_bit_q   <= load_position.fetch_bit;
+      period_room_q <= load_position.period_room;
     end else if (fetch_take) begin
-      fetch_bit_q   <= fetch_ends_period ? base : fetch_bit_q + CODEMEM_BIT_ADDR_W'(fetch_count);
-      period_room_q <= fetch_ends_period ? length_q : period_room_q - CHIP_SUM_W'(fetch_count);
+      fetch_bit_q   <= fetch_ends_period ? base : {fetch_addr + 1'b1, WORD_OFFSET_W'(0)};
+      period_room_q <= fetch_ends_period ? length_q : period_room_q - CHIP_SUM_W'(word_room);
     end
     // A segment keeps its next bit and the chips it has left, so the
     // unloader needs no add ahead of its shifter.
-    if (unload != '0) begin
-      segment_offset_q[read_index_q] <= segment_offset_q[read_index_q] + WORD_OFFSET_W'(unload);
-      segment_count_q[read_index_q]  <= segment_count_q[read_index_q] - SEGMENT_W'(unload);
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      if ((unload != '0) && (read_index_q == 1'(segment))) begin
+        segment_offset_q[segment] <= segment_offset_q[segment] + WORD_OFFSET_W'(unload);
+        segment_count_q[segment]  <= segment_count_q[segment] - SEGMENT_W'(unload);
+      end
     end
     if (fetch_take) begin
       segment_offset_q[alloc_index_q] <= fetch_offset;
@@ -296,35 +378,77 @@ module kg_replica_source
   // Chip queue
   // ==========================================================================
 
-  logic [        QUEUE-1:0] queue_q;
-  logic [QUEUE_COUNT_W-1:0] count_q;
-  logic [    SEGMENT_W-1:0] segment_left;
-  logic [       UNLOAD-1:0] unload_bits;
-  logic [QUEUE_COUNT_W-1:0] take;
+  logic [        QUEUE-1:0]                    queue_q;
+  logic [QUEUE_COUNT_W-1:0]                    count_q;
+  logic                                        count_four_q;
+  logic                                        count_room_q;
+  logic [QUEUE_COUNT_W-1:0]                    count_sum;
+  logic                                        count_four_next;
+  logic                                        count_room_next;
+  logic [     SEGMENTS-1:0][       UNLOAD-1:0] segment_bits;
+  logic [     SEGMENTS-1:0][QUEUE_COUNT_W-1:0] segment_unload;
+  logic [     SEGMENTS-1:0]                    segment_last;
+  logic [       UNLOAD-1:0]                    unload_bits;
+  logic                                        unload_go;
+  logic [QUEUE_COUNT_W-1:0]                    take;
 
-  assign take         = memory ? QUEUE_COUNT_W'(head_take) : '0;
-  assign segment_left = segment_count_q[read_index_q];
-  assign unload_bits  = UNLOAD'(segment_word_q[read_index_q] >> segment_offset_q[read_index_q]);
+  // Both segments are shifted and sized at once, and the read index only
+  // picks the results, to keep it off the wide word select.
+  always_comb begin
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      segment_bits[segment] = UNLOAD'(segment_word_q[segment] >> segment_offset_q[segment]);
+      segment_unload[segment] = (segment_count_q[segment] < SEGMENT_W'(UNLOAD)) ?
+          QUEUE_COUNT_W'(segment_count_q[segment]) : QUEUE_COUNT_W'(UNLOAD);
+      segment_last[segment] = (segment_unload[segment] != '0) &&
+          (SEGMENT_W'(segment_unload[segment]) == segment_count_q[segment]);
+    end
+  end
+
+  assign take = memory ? QUEUE_COUNT_W'(head_take) : '0;
+
+  // The chip data is picked by a one-hot copy of the read index, which
+  // keeps the index fanout off the queue insert.
+  always_comb begin
+    unload_bits = '0;
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      unload_bits = unload_bits | (segment_bits[segment] & {UNLOAD{read_select_q[segment]}});
+    end
+  end
 
   // A whole unload step fits while the queue holds at most QUEUE - 8 chips.
   // The queue is deep enough that the engine's 32-chip issue threshold is
   // reached without unloading into a nearly full queue.
+  assign unload_go    = memory && segment_ready_q[read_index_q] && count_room_q;
+  assign unload       = unload_go ? segment_unload[read_index_q] : '0;
+  assign segment_done = unload_go && segment_last[read_index_q];
+
+  // The count tests of the next cycle are formed for every take and
+  // registered with the count, so the late take only picks one.
+  assign count_sum    = count_q + unload;
+
   always_comb begin
-    unload = '0;
-    if (memory && segment_ready_q[read_index_q] && (count_q <= QUEUE_COUNT_W'(QUEUE - UNLOAD))) begin
-      unload = (segment_left < SEGMENT_W'(UNLOAD)) ? QUEUE_COUNT_W'(segment_left) :
-          QUEUE_COUNT_W'(UNLOAD);
+    count_four_next = 1'b0;
+    count_room_next = 1'b0;
+    for (int step = 0; step < 2 ** ADVANCE_W; step++) begin
+      logic [QUEUE_COUNT_W-1:0] remaining;
+      remaining = count_sum - QUEUE_COUNT_W'(step);
+      if (take == QUEUE_COUNT_W'(step)) begin
+        count_four_next = (remaining >= QUEUE_COUNT_W'(STEPS));
+        count_room_next = (remaining <= QUEUE_COUNT_W'(QUEUE - UNLOAD));
+      end
     end
   end
-
-  assign segment_done = (unload != '0) && (SEGMENT_W'(unload) == segment_left);
 
   // Shift out the taken chips and append the unloaded ones behind the rest
   always_ff @(posedge clk) begin
     if (!rst_n || clear || load) begin
-      count_q <= '0;
+      count_q      <= '0;
+      count_four_q <= 1'b0;
+      count_room_q <= 1'b1;
     end else begin
-      count_q <= count_q - take + unload;
+      count_q      <= count_sum - take;
+      count_four_q <= count_four_next;
+      count_room_q <= count_room_next;
     end
   end
 
@@ -344,13 +468,30 @@ module kg_replica_source
   // Head output
   // ==========================================================================
 
+  // Only a three-chip code wraps twice in four steps, and its second wrap
+  // is at step 3, so the first four chips see at most one wrap. Their
+  // secondary bits come from the index as held and one wrap on.
+  logic [SECONDARY_W-1:0] head_secondary_once;
+  logic [      STEPS-1:0] head_wrapped;
+  logic                   head_secondary_bit;
+  logic                   head_secondary_once_bit;
+
+  assign head_secondary_once     = secondary_step(head_q.secondary, secondary_last_q);
+  assign head_secondary_bit      = secondary_word[head_q.secondary];
+  assign head_secondary_once_bit = secondary_word[head_secondary_once];
+
   always_comb begin
     for (int step = 0; step < STEPS; step++) begin
+      head_wrapped[step] = 1'b0;
+      for (int earlier = 0; earlier < step; earlier++) begin
+        head_wrapped[step] = head_wrapped[step] || head_wrap[earlier];
+      end
       head_value[step] = (memory ? queue_q[step] : head_code[step]) ^
-          secondary_word[head_after[step].secondary];
-      head_secondary[step] = head_after[step].secondary;
+          (head_wrapped[step] ? head_secondary_once_bit : head_secondary_bit);
+      head_secondary[step] = head_wrapped[step] ? head_secondary_once : head_q.secondary;
     end
     head_available = memory ? 6'(count_q) : 6'd63;
+    head_four      = !memory || count_four_q;
   end
 
 endmodule

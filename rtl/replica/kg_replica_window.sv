@@ -176,6 +176,8 @@ module kg_replica_window
   logic [          3:0][SECONDARY_W-1:0] data_secondary;
   logic [          5:0]                  pilot_available;
   logic [          5:0]                  data_available;
+  logic                                  pilot_four;
+  logic                                  data_four;
   logic [ADVANCE_W-1:0]                  take;
   logic [ADVANCE_W-1:0]                  tail_advance;
 
@@ -191,11 +193,14 @@ module kg_replica_window
       .base            (cfg_q.pilot.base),
       .secondary_word  (pilot_secondary_q),
       .load            (source_load),
-      .load_chip       (reposition ? reposition_chip : start_chip_q),
+      .load_reposition (reposition),
+      .start_chip      (start_chip_q),
+      .reposition_chip (reposition_chip),
       .load_state      (reposition ? reposition_pilot : start_pilot_q),
       .head_value      (pilot_value),
       .head_secondary  (pilot_secondary),
       .head_available  (pilot_available),
+      .head_four       (pilot_four),
       .head_take       (take),
       .tail_advance    (tail_advance),
       .tail_state      (tail_pilot),
@@ -218,11 +223,14 @@ module kg_replica_window
       .base            (cfg_q.data.base),
       .secondary_word  (data_secondary_q),
       .load            (source_load),
-      .load_chip       (reposition ? reposition_chip : start_chip_q),
+      .load_reposition (reposition),
+      .start_chip      (start_chip_q),
+      .reposition_chip (reposition_chip),
       .load_state      (reposition ? reposition_data : start_data_q),
       .head_value      (data_value),
       .head_secondary  (data_secondary),
       .head_available  (data_available),
+      .head_four       (data_four),
       .head_take       (take),
       .tail_advance    (tail_advance),
       .tail_state      (tail_data),
@@ -246,7 +254,7 @@ module kg_replica_window
   always_comb begin
     shift = '0;
     if (state_q == WINDOW_FILL) begin
-      if (chips_available >= 6'd4) begin
+      if (pilot_four && data_four) begin
         shift = 3'd4;
       end
     end else if (state_q == WINDOW_READY) begin
