@@ -105,8 +105,8 @@ that produced it.
 | Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +1 ps (897,863 cells), on the loop filter's frequency sum | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -152 ps, on the time unit's pending-channel compare | `make synth` (same run) |
 | Sample-path reset and restart clears, netlist as written | 0 ps or more | not read from this run | `make synth` |
-| Layout build after global routing, setup and hold (slow and fast corner) | 0 ps or more | +111.2 ps setup, +4.76 ps hold, on the tree at the start of the last retiming (not rerun since) | `make pnr` |
-| Layout build, router DRC violations | 0 | not measured with the pin-centring script in a full run; without it detailed routing stopped at 4,014 | `make pnr` |
+| Layout build after global routing, setup and hold (slow and fast corner) | 0 ps or more | +62.1 ps setup, +4.4 ps hold, on this tree before the last time, replica, CORDIC, filter and peak changes | `make pnr` |
+| Layout build, router DRC violations | 0 | 49 left at the end of detailed routing, on the same tree (2,306 before the pin-centring script) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | every proof passed in its last run, which was before the last loop and acquisition changes; the loop proof is bounded at depth 112 | `make formal` (outside CI) |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.6% branches overall); 3 cover points missed, 15 listed as unmet | `make coverage` (outside CI) |
 
@@ -143,8 +143,13 @@ that produced it.
   rails end within the wide-metal spacing of the pins. A post-placement
   script (`syn/macro_pins.tcl`) now centres the pins between the tracks
   above; a detail-route-only run on the globally routed layout build then
-  ended with no violation (a control run without the move left 1,324), but
-  a full `make pnr` with it was not finished in this session. The routed
+  ended with no violation (a control run without the move left 1,324). A
+  full `make pnr` with it, on this tree before the last time, replica,
+  CORDIC, filter and peak changes (719,318 cells), met setup (+62.1 ps)
+  and hold (+4.4 ps) after global routing, and detailed routing ended with
+  49 violations (shorts and spacing, near the top-right corner of the core,
+  where the macro placer put macros at the die edge). The fill step then
+  stopped on a full disk, so there is no final timing report. The routed
   netlist's equivalence was not checked, and the equivalence job on the
   synthesized layout netlist gave no answer within 6 GB and 9 GB of
   memory, so no proof of equality exists for this tree. The flow writes a
