@@ -66,7 +66,7 @@ check_lists = for list in $(1); do \
 top_present = [ -f $(TOP_SOURCE) ]
 top_absent_note = echo "$(TOP_SOURCE) is not present: $(1) of $(TOP) not run"
 
-.PHONY: all lint test elab synth pnr mutants clean
+.PHONY: all lint test elab synth synth-unit pnr mutants clean
 all: lint test elab
 
 # ============================================================================
@@ -171,6 +171,29 @@ synth:
 	@$(call SYNTH_CMD,$(TOP),$(TOP_LIST),$(call build_params,default),$(SYNTH_DIR),$(CONSTRAINTS)) \
 		|| { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_SLACK,$(SYNTH_DIR))
+
+# One unit alone, for example
+#   make synth-unit UNIT=kg_loop UNIT_LISTS=rtl/loop/loop.f
+UNIT           ?=
+UNIT_LISTS     ?=
+UNIT_PARAMS    ?=
+UNIT_RESETS    ?= rst_n
+UNIT_SDC       := syn/unit.sdc
+UNIT_SYNTH_DIR  = $(BUILD)/synth_$(UNIT)
+
+synth-unit: RESET_PORTS = $(UNIT_RESETS)
+synth-unit:
+	@if [ -z "$(UNIT)" ] || [ -z "$(UNIT_LISTS)" ]; then \
+		echo "synth-unit: UNIT and UNIT_LISTS must be given"; exit 1; fi
+	@$(call check_lists,$(COMMON_LIST) $(UNIT_LISTS))
+	@rm -rf $(UNIT_SYNTH_DIR) && mkdir -p $(UNIT_SYNTH_DIR)
+	@printf -- '-f %s\n' $(COMMON_LIST) $(UNIT_LISTS) > $(UNIT_SYNTH_DIR)/unit.f
+	@echo "synthesis of $(UNIT) alone into $(UNIT_SYNTH_DIR)"
+	@$(call SYNTH_CMD,$(UNIT),$(UNIT_SYNTH_DIR)/unit.f,$(UNIT_PARAMS),$(UNIT_SYNTH_DIR),$(UNIT_SDC)) \
+		|| { tail -40 $(UNIT_SYNTH_DIR)/synth.log; exit 1; }
+	@if grep -q 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; then \
+		grep 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; echo "synth-unit: constraint lines not applied"; exit 1; fi
+	@$(call SYNTH_SLACK,$(UNIT_SYNTH_DIR))
 
 pnr:
 	@$(call check_lists,$(PNR_LIST))
