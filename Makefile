@@ -66,7 +66,7 @@ check_lists = for list in $(1); do \
 top_present = [ -f $(TOP_SOURCE) ]
 top_absent_note = echo "$(TOP_SOURCE) is not present: $(1) of $(TOP) not run"
 
-.PHONY: all lint test elab synth synth-unit pnr mutants clean
+.PHONY: all lint test elab synth synth-unit model pnr mutants clean
 all: lint test elab
 
 # ============================================================================
@@ -194,6 +194,12 @@ synth-unit:
 	@if grep -q 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; then \
 		grep 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; echo "synth-unit: constraint lines not applied"; exit 1; fi
 	@$(call SYNTH_SLACK,$(UNIT_SYNTH_DIR))
+
+# NumPy cross-checks of the C reference model (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	@python3 dv/model/check_model.py --build $(BUILD)/model
+	@python3 dv/model/check_channel.py --build $(BUILD)/model
 
 pnr:
 	@$(call check_lists,$(PNR_LIST))

@@ -73,8 +73,8 @@ equations of the specification and measures the C/N0 of the synthesized
 signal. ``check_channel.py`` recomputes the entry checks, seven directed
 channels and two random channel sets over the three sub-bands, their TIC
 latches, and the prompt against double precision. Each prints PASS or FAIL.
-They are run by hand (``python3 dv/model/check_model.py`` and
-``python3 dv/model/check_channel.py``) and are not part of ``make test``.
+``make model`` runs both, outside CI, and fails if either reports a
+mismatch. They are not part of ``make test``.
 NumPy's FFT checks the model's transforms in ``acq_model_fft``, and the
 design's transforms in the ``acq_fft_*`` rows.
 
@@ -1782,8 +1782,8 @@ The following is not covered by any test today.
   required to be non-zero.
 * The throughput figures that ``tb_corr`` prints read signals inside the
   engine. They are informative and are not a check.
-* ``check_model.py`` and ``check_channel.py`` are not run by ``make test``
-  or by CI.
+* ``check_model.py`` and ``check_channel.py`` run under ``make model``,
+  which is not part of CI.
 * The gate-level runs (one top-level test on the synthesized netlist, and
   reset from unknown values with every control output known afterwards)
   have not been run.
