@@ -1682,6 +1682,10 @@ void kgm_chan_stop(int channel, int reason, unsigned long long next_index)
         return;
     run = &ch->run;
     if (!run->active) {
+        /* A start older than the intact window, which the model stopped
+         * itself at the same sample */
+        if (reason == run->stop_reason && next_index == run->stop_next)
+            return;
         model_error("stop reported for a channel the model has idle", channel);
         return;
     }

@@ -66,6 +66,8 @@
 #define PHASE_LOCK_START 16384
 #define COUNT_MAX        255
 #define TWO_PI           6.283185307179586
+#define C_LIMIT          ((int64_t)(((uint64_t)1 << 47) - 1))
+#define CARRY_LOW        ((uint64_t)1 << 26)
 
 static const int32_t cordic_angle[16] = {
     2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
@@ -114,6 +116,8 @@ static struct {
     double       code_error_worst;
     int          clamps[3];
     int          saturations[3];
+    int          code_limit_updates;
+    int          code_low_carries;
 } loop;
 
 /* ==========================================================================
@@ -715,6 +719,26 @@ static void dump_process(kgl_state_t *s, uint32_t *words, int record)
             loop.saturations[0] += sums[0] != s->a;
             loop.saturations[1] += sums[1] != s->v;
             loop.saturations[2] += sums[2] != s->c;
+            if (s->c == C_LIMIT) {
+                const int64_t terms[4] = {s->c, -coefficient(entry[BW_D1], dll),
+                                          aiding_product(s->aiding, carrier), 32768};
+                int64_t high = 0;
+                int64_t low = 0;
+                int64_t without;
+                int t;
+
+                /* The code rate as it would be with the carries out of the
+                 * low parts dropped */
+                for (t = 0; t < 4; t++) {
+                    int64_t part = (int64_t)((uint64_t)terms[t] & (CARRY_LOW - 1));
+                    low += part;
+                    high += terms[t] - part;
+                }
+                without = clamp64(floor_shift(high + (int64_t)((uint64_t)low & (CARRY_LOW - 1)), 16),
+                                  0, band_max_rate[s->band]);
+                loop.code_limit_updates++;
+                loop.code_low_carries += without != code;
+            }
         }
 
         if (record)
@@ -803,6 +827,8 @@ void kgl_reset(void)
     loop.code_error_worst = 0.0;
     memset(loop.clamps, 0, sizeof(loop.clamps));
     memset(loop.saturations, 0, sizeof(loop.saturations));
+    loop.code_limit_updates = 0;
+    loop.code_low_carries = 0;
 }
 
 void kgl_bw_write(int entry, int word, unsigned value)
@@ -1014,4 +1040,10 @@ void kgl_saturation_counts(int *a, int *v, int *c)
     *a = loop.saturations[0];
     *v = loop.saturations[1];
     *c = loop.saturations[2];
+}
+
+void kgl_code_carry_counts(int *at_limit, int *carries)
+{
+    *at_limit = loop.code_limit_updates;
+    *carries = loop.code_low_carries;
 }

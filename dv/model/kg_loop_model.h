@@ -207,6 +207,12 @@ void kgl_clamp_counts(int *carrier, int *code_high, int *code_low);
 /* Loop updates in which a, v or c was held at its 48-bit limit */
 void kgl_saturation_counts(int *a, int *v, int *c);
 
+/* Loop updates with c at its upper limit, and those of them whose code
+ * rate would differ if the carries out of the low 26 bits of the code sum
+ * (c, -T(D1, D), A(Rc) and the rounding term, each split at bit 26) were
+ * dropped */
+void kgl_code_carry_counts(int *at_limit, int *carries);
+
 #ifdef __cplusplus
 }
 #endif

@@ -789,6 +789,13 @@ static void latch_record(const unsigned *words)
         model_error("latch record of channel %d for TIC %d (count %llu), a channel that is not "
                     "pending on it", channel, number, t->count.low);
         words_print("ring", words);
+
+        /* Kept, so that the completion is compared with the records as
+         * written and the test can see which channel wrote one */
+        t->have[channel] = 1;
+        t->unlatched[channel] = (unsigned char)not_latched;
+        t->records++;
+        t->not_latched |= not_latched;
         return;
     }
     if (t->have[channel]) {

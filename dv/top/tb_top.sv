@@ -431,6 +431,7 @@ module tb_top;
   `include "top_register_map.svh"
   `include "top_clock_stop.svh"
   `include "top_resets.svh"
+  `include "top_resets_first_enable.svh"
   `include "top_load.svh"
   `include "top_interrupts.svh"
   `include "tb_firmware.svh"
@@ -457,15 +458,20 @@ module tb_top;
   `include "top_acq_resets.svh"
   `include "top_acq_handover.svh"
   `include "top_acq_occupancy.svh"
+  `include "top_acq_abort_rerun.svh"
   `include "top_ring_error.svh"
   `include "top_ring_full.svh"
   `include "top_ring_full_error.svh"
   `include "top_queue_full.svh"
+  `include "top_channel_retire_order.svh"
+  `include "top_channel_retire_refused.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
+  `include "top_loop_code_carry.svh"
   `include "top_time_common.svh"
   `include "top_time_tic_common.svh"
   `include "top_time_tic_start_stop.svh"
+  `include "top_time_tic_refused_start.svh"
   `include "top_time_tic_periodic.svh"
   `include "top_time_tic_closed.svh"
   `include "top_time_tic_overrun.svh"
@@ -494,6 +500,7 @@ module tb_top;
       "top_register_map": test_register_map();
       "top_clock_stop": test_clock_stop();
       "top_resets": test_resets();
+      "top_resets_first_enable": test_resets_first_enable();
       "top_load": test_load();
       "top_interrupts": test_interrupts();
       "top_channel_bands": test_channel_bands();
@@ -519,14 +526,19 @@ module tb_top;
       "top_acq_resets": test_acq_resets();
       "top_acq_handover": test_acq_handover();
       "top_acq_occupancy": test_acq_occupancy();
+      "top_acq_abort_rerun": test_acq_abort_rerun();
       "top_ring_error": test_ring_error();
       "top_ring_full": test_ring_full();
       "top_ring_full_error": test_ring_full_error();
       "top_queue_full": test_queue_full();
+      "top_channel_retire_order": test_channel_retire_order();
+      "top_channel_retire_refused": test_channel_retire_refused();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
       "top_time_tic_stop_pending": test_time_tic_start_stop(1'b1);
+      "top_time_tic_refused_start": test_time_tic_refused_start();
+      "top_loop_code_carry": test_loop_code_carry();
       "top_time_tic_periodic": test_time_tic_periodic();
       "top_time_tic_closed": test_time_tic_closed();
       "top_time_tic_overrun": test_time_tic_overrun();
