@@ -8,6 +8,7 @@
 -f rtl/cmdq/cmdq_checkers.f
 -f rtl/sched/sched_checkers.f
 -f rtl/codemem/codemem_checkers.f
+-f rtl/replica/replica_checkers.f
 -f rtl/corr/corr_checkers.f
 -f rtl/loop/loop_checkers.f
 -f rtl/acq/acq_checkers.f

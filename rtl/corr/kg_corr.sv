@@ -53,8 +53,8 @@ module kg_corr
   mult_t        [SLOTS-1:0][               1:0][       MULTS-1:0] carrier_mult;
   logic         [SLOTS-1:0][ CODE_LENGTH_W-1:0]                   tail_chip;
   logic         [SLOTS-1:0][ CODE_LENGTH_W-1:0]                   slew_tail_chip;
-  logic         [SLOTS-1:0][   SECONDARY_W-1:0]                   slew_pilot_back;
-  logic         [SLOTS-1:0][   SECONDARY_W-1:0]                   slew_data_back;
+  logic         [SLOTS-1:0][   SECONDARY_W-1:0]                   slew_pilot_tail;
+  logic         [SLOTS-1:0][   SECONDARY_W-1:0]                   slew_data_tail;
   logic         [SLOTS-1:0][              31:0]                   new_code_rate;
   logic         [SLOTS-1:0][              31:0]                   new_carrier_rate;
   logic         [SLOTS-1:0][   TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps;
@@ -72,12 +72,9 @@ module kg_corr
   logic         [SLOTS-1:0]                                       start_stop_q;
   logic         [SLOTS-1:0]                                       start_slew_q;
   logic         [SLOTS-1:0]                                       mid_update_q;
+  logic         [SLOTS-1:0]                                       slew_window_q;
   logic                                                           replica_load;
   logic                                                           replica_load_slot;
-  logic                                                           replica_reposition;
-  logic                                                           replica_reposition_slot;
-  logic                                                           replica_repositioned;
-  logic                                                           replica_repositioned_slot;
   logic         [SLOTS-1:0]                                       replica_ready;
   logic                                                           run_take;
   logic                                                           run_finish;
@@ -109,8 +106,8 @@ module kg_corr
       .carrier_mult       (carrier_mult),
       .tail_chip          (tail_chip),
       .slew_tail_chip     (slew_tail_chip),
-      .slew_pilot_back    (slew_pilot_back),
-      .slew_data_back     (slew_data_back),
+      .slew_pilot_tail    (slew_pilot_tail),
+      .slew_data_tail     (slew_data_tail),
       .new_code_rate      (new_code_rate),
       .new_carrier_rate   (new_carrier_rate),
       .new_taps           (new_taps),
@@ -128,6 +125,7 @@ module kg_corr
       .start_stop_q       (start_stop_q),
       .start_slew_q       (start_slew_q),
       .mid_update_q       (mid_update_q),
+      .slew_window_q      (slew_window_q),
       .replica_load       (replica_load),
       .replica_load_slot  (replica_load_slot),
       .replica_ready      (replica_ready),
@@ -178,25 +176,25 @@ module kg_corr
   // Pass sequencer
   // ==========================================================================
 
-  logic                                             issue_valid;
-  pass_t                                            issue;
-  logic             [SLOTS-1:0][               5:0] chips_available;
-  logic             [SLOTS-1:0]                     slot_ready;
-  logic                                             record_pop;
-  logic             [SLOTS-1:0][       EPOCH_W-1:0] dump_epoch;
-  logic             [SLOTS-1:0][SAMPLE_COUNT_W-1:0] dump_count;
-  logic             [SLOTS-1:0][              39:0] dump_last;
-  logic             [SLOTS-1:0][               7:0] dump_flags;
-  logic             [SLOTS-1:0][       EPOCH_W-1:0] tic_epoch;
-  logic             [SLOTS-1:0][              31:0] tic_code_rate;
-  logic             [SLOTS-1:0][              31:0] tic_carrier_rate;
-  logic             [SLOTS-1:0]                     tic_latched;
-  logic             [SLOTS-1:0]                     boundary_seen;
-  result_t          [SLOTS-1:0]                     result;
-  logic             [SLOTS-1:0]                     result_used;
-  logic             [SLOTS-1:0]                     result_stopped;
-  component_state_t [SLOTS-1:0]                     result_pilot_q;
-  component_state_t [SLOTS-1:0]                     result_data_q;
+  logic                                                  issue_valid;
+  pass_t                                                 issue;
+  logic             [SLOTS-1:0][       WINDOWS-1:0][5:0] chips_available;
+  logic             [SLOTS-1:0]                          slot_ready;
+  logic                                                  record_pop;
+  logic             [SLOTS-1:0][       EPOCH_W-1:0]      dump_epoch;
+  logic             [SLOTS-1:0][SAMPLE_COUNT_W-1:0]      dump_count;
+  logic             [SLOTS-1:0][              39:0]      dump_last;
+  logic             [SLOTS-1:0][               7:0]      dump_flags;
+  logic             [SLOTS-1:0][       EPOCH_W-1:0]      tic_epoch;
+  logic             [SLOTS-1:0][              31:0]      tic_code_rate;
+  logic             [SLOTS-1:0][              31:0]      tic_carrier_rate;
+  logic             [SLOTS-1:0]                          tic_latched;
+  logic             [SLOTS-1:0]                          boundary_seen;
+  result_t          [SLOTS-1:0]                          result;
+  logic             [SLOTS-1:0]                          result_used;
+  logic             [SLOTS-1:0]                          result_stopped;
+  component_state_t [SLOTS-1:0]                          result_pilot_q;
+  component_state_t [SLOTS-1:0]                          result_data_q;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_ready
     assign slot_ready[slot] = (slot_state_q[slot] == SLOT_READY);
@@ -206,58 +204,55 @@ module kg_corr
       .NUM_LANES   (NUM_LANES),
       .RECORD_DEPTH(RECORD_DEPTH)
   ) sequencer (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .clear                  (clear),
-      .slot_ready             (slot_ready),
-      .slot_cfg_q             (slot_cfg_q),
-      .slot_context_q         (slot_context_q),
-      .slot_update_q          (slot_update_q),
-      .slot_start_q           (slot_start_q),
-      .boundary_inside        (boundary_inside),
-      .stop_inside            (stop_inside),
-      .tic_inside             (tic_inside),
-      .job_first              (job_first),
-      .job_end                (job_end),
-      .job_boundary           (job_boundary),
-      .job_tic                (job_tic),
-      .job_last_sample        (job_last_sample),
-      .job_end_sample         (job_end_sample),
-      .job_boundary_sample    (job_boundary_sample),
-      .start_update_q         (start_update_q),
-      .start_stop_q           (start_stop_q),
-      .start_slew_q           (start_slew_q),
-      .mid_update_q           (mid_update_q),
-      .new_code_rate          (new_code_rate),
-      .new_carrier_rate       (new_carrier_rate),
-      .new_taps               (new_taps),
-      .chips_available        (chips_available),
-      .replica_ready          (replica_ready),
-      .replica_reposition     (replica_repositioned),
-      .replica_reposition_slot(replica_repositioned_slot),
-      .word_valid             (word_valid),
-      .word_ready             (word_ready),
-      .word_data              (word_data),
-      .slot_bad               (slot_bad),
-      .slot_bad_word          (slot_bad_word),
-      .record_pop             (record_pop),
-      .issue_valid_q          (issue_valid),
-      .issue_q                (issue),
-      .run_slot_q             (run_slot),
-      .run_take               (run_take),
-      .run_finish             (run_finish),
-      .dump_epoch_q           (dump_epoch),
-      .dump_count_q           (dump_count),
-      .dump_last_q            (dump_last),
-      .dump_flags_q           (dump_flags),
-      .tic_epoch_q            (tic_epoch),
-      .tic_code_rate_q        (tic_code_rate),
-      .tic_carrier_rate_q     (tic_carrier_rate),
-      .tic_latched_q          (tic_latched),
-      .boundary_seen_q        (boundary_seen),
-      .result_q               (result),
-      .result_used_q          (result_used),
-      .result_stopped_q       (result_stopped)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .slot_ready         (slot_ready),
+      .slot_cfg_q         (slot_cfg_q),
+      .slot_context_q     (slot_context_q),
+      .slot_update_q      (slot_update_q),
+      .slot_start_q       (slot_start_q),
+      .boundary_inside    (boundary_inside),
+      .stop_inside        (stop_inside),
+      .tic_inside         (tic_inside),
+      .job_first          (job_first),
+      .job_end            (job_end),
+      .job_boundary       (job_boundary),
+      .job_tic            (job_tic),
+      .job_last_sample    (job_last_sample),
+      .job_end_sample     (job_end_sample),
+      .job_boundary_sample(job_boundary_sample),
+      .start_update_q     (start_update_q),
+      .start_stop_q       (start_stop_q),
+      .start_slew_q       (start_slew_q),
+      .mid_update_q       (mid_update_q),
+      .new_code_rate      (new_code_rate),
+      .new_carrier_rate   (new_carrier_rate),
+      .new_taps           (new_taps),
+      .chips_available    (chips_available),
+      .word_valid         (word_valid),
+      .word_ready         (word_ready),
+      .word_data          (word_data),
+      .slot_bad           (slot_bad),
+      .slot_bad_word      (slot_bad_word),
+      .record_pop         (record_pop),
+      .issue_valid_q      (issue_valid),
+      .issue_q            (issue),
+      .run_slot_q         (run_slot),
+      .run_take           (run_take),
+      .run_finish         (run_finish),
+      .dump_epoch_q       (dump_epoch),
+      .dump_count_q       (dump_count),
+      .dump_last_q        (dump_last),
+      .dump_flags_q       (dump_flags),
+      .tic_epoch_q        (tic_epoch),
+      .tic_code_rate_q    (tic_code_rate),
+      .tic_carrier_rate_q (tic_carrier_rate),
+      .tic_latched_q      (tic_latched),
+      .boundary_seen_q    (boundary_seen),
+      .result_q           (result),
+      .result_used_q      (result_used),
+      .result_stopped_q   (result_stopped)
   );
 
   // ==========================================================================
@@ -271,6 +266,8 @@ module kg_corr
   logic   [SLOTS-1:0][              7:0] slot_data_secondary_length;
   logic   [SLOTS-1:0][  SECONDARY_W-1:0] prompt_pilot_secondary;
   logic   [SLOTS-1:0][  SECONDARY_W-1:0] prompt_data_secondary;
+  logic   [SLOTS-1:0][  SECONDARY_W-1:0] slewed_pilot_secondary;
+  logic   [SLOTS-1:0][  SECONDARY_W-1:0] slewed_data_secondary;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_phase
     assign load_phase[slot] = '{
@@ -285,8 +282,8 @@ module kg_corr
     assign slew[slot] = '{
             chip: slot_update_q[slot].slew_chip,
             period: slot_update_q[slot].slew_period,
-            pilot_move: slot_update_q[slot].slew_pilot.secondary,
-            data_move: slot_update_q[slot].slew_data.secondary,
+            pilot_secondary: slewed_pilot_secondary[slot],
+            data_secondary: slewed_data_secondary[slot],
             fraction: slot_update_q[slot].slew_fraction
         };
     assign slot_length[slot] = slot_cfg_q[slot].length;
@@ -294,23 +291,20 @@ module kg_corr
     assign slot_data_secondary_length[slot] = slot_cfg_q[slot].data.secondary_length;
   end
 
-  logic                                           wipe_valid;
-  pass_t                                          wipe_pass;
-  logic   [    NUM_LANES-1:0]                     wipe_enable;
-  logic   [    NUM_LANES-1:0][               5:0] wipe_carrier_index;
-  logic                                           state_valid;
-  pass_t                                          state_pass;
-  phase_t                                         state_phase;
-  logic                                           lookup_valid;
-  pass_t                                          lookup_pass;
-  logic   [    ADVANCE_W-1:0]                     lookup_advance;
-  logic   [    NUM_LANES-1:0]                     lookup_enable;
-  logic   [    NUM_LANES-1:0][WINDOW_INDEX_W-1:0] lookup_index;
-  logic   [    NUM_LANES-1:0][               7:0] lookup_fraction;
-  logic   [    NUM_LANES-1:0][  SUBCARRIER_W-1:0] lookup_subcarrier;
-  logic   [CODE_LENGTH_W-1:0]                     lookup_tail_chip;
-  logic   [  SECONDARY_W-1:0]                     lookup_tail_pilot;
-  logic   [  SECONDARY_W-1:0]                     lookup_tail_data;
+  logic                                       wipe_valid;
+  pass_t                                      wipe_pass;
+  logic   [NUM_LANES-1:0]                     wipe_enable;
+  logic   [NUM_LANES-1:0][               5:0] wipe_carrier_index;
+  logic                                       state_valid;
+  pass_t                                      state_pass;
+  phase_t                                     state_phase;
+  logic                                       lookup_valid;
+  pass_t                                      lookup_pass;
+  logic   [ADVANCE_W-1:0]                     lookup_advance;
+  logic   [NUM_LANES-1:0]                     lookup_enable;
+  logic   [NUM_LANES-1:0][WINDOW_INDEX_W-1:0] lookup_index;
+  logic   [NUM_LANES-1:0][               7:0] lookup_fraction;
+  logic   [NUM_LANES-1:0][  SUBCARRIER_W-1:0] lookup_subcarrier;
 
   kg_corr_nco #(
       .NUM_LANES(NUM_LANES)
@@ -324,9 +318,6 @@ module kg_corr
       .carrier_mult          (carrier_mult),
       .load_phase            (load_phase),
       .slew                  (slew),
-      .slew_pilot_back       (slew_pilot_back),
-      .slew_data_back        (slew_data_back),
-      .slew_tail_chip        (slew_tail_chip),
       .length                (slot_length),
       .pilot_secondary_length(slot_pilot_secondary_length),
       .data_secondary_length (slot_data_secondary_length),
@@ -343,10 +334,7 @@ module kg_corr
       .lookup_enable         (lookup_enable),
       .lookup_index          (lookup_index),
       .lookup_fraction       (lookup_fraction),
-      .lookup_subcarrier     (lookup_subcarrier),
-      .lookup_tail_chip      (lookup_tail_chip),
-      .lookup_tail_pilot     (lookup_tail_pilot),
-      .lookup_tail_data      (lookup_tail_data)
+      .lookup_subcarrier     (lookup_subcarrier)
   );
 
 
@@ -354,24 +342,23 @@ module kg_corr
   // Replica
   // ==========================================================================
 
-  component_state_t                                          reposition_pilot;
-  component_state_t                                          reposition_data;
+  component_state_t                                          slewed_pilot;
+  component_state_t                                          slewed_data;
   component_state_t [    SLOTS-1:0]                          tail_pilot;
   component_state_t [    SLOTS-1:0]                          tail_data;
   logic             [NUM_LANES-1:0][TAPS-1:0][REPLICA_W-1:0] replica;
   chan_cfg_t                                                 lookup_cfg;
 
-  assign replica_reposition = lookup_valid && (lookup_pass.op == OP_BOUNDARY) && lookup_pass.slew;
-  assign replica_reposition_slot = lookup_pass.slot;
-  assign reposition_pilot = '{
-          lfsr1: slot_update_q[lookup_pass.slot].slew_pilot.lfsr1,
-          lfsr2: slot_update_q[lookup_pass.slot].slew_pilot.lfsr2,
-          secondary: lookup_tail_pilot
+  // Positioned LFSR states of the slew with the tail secondary indices
+  assign slewed_pilot = '{
+          lfsr1: slot_update_q[replica_load_slot].slew_pilot.lfsr1,
+          lfsr2: slot_update_q[replica_load_slot].slew_pilot.lfsr2,
+          secondary: slew_pilot_tail[replica_load_slot]
       };
-  assign reposition_data = '{
-          lfsr1: slot_update_q[lookup_pass.slot].slew_data.lfsr1,
-          lfsr2: slot_update_q[lookup_pass.slot].slew_data.lfsr2,
-          secondary: lookup_tail_data
+  assign slewed_data = '{
+          lfsr1: slot_update_q[replica_load_slot].slew_data.lfsr1,
+          lfsr2: slot_update_q[replica_load_slot].slew_data.lfsr2,
+          secondary: slew_data_tail[replica_load_slot]
       };
   assign lookup_cfg = slot_cfg_q[lookup_pass.slot];
 
@@ -387,21 +374,21 @@ module kg_corr
       .load_chip(tail_chip[replica_load_slot]),
       .load_pilot(slot_context_q[replica_load_slot].pilot),
       .load_data(slot_context_q[replica_load_slot].data),
-      .reposition(replica_reposition),
-      .reposition_slot(replica_reposition_slot),
-      .repositioned(replica_repositioned),
-      .repositioned_slot(replica_repositioned_slot),
-      .reposition_chip(lookup_tail_chip),
-      .reposition_pilot(reposition_pilot),
-      .reposition_data(reposition_data),
+      .load_slewed(slew_window_q[replica_load_slot]),
+      .slewed_chip(slew_tail_chip[replica_load_slot]),
+      .slewed_pilot(slewed_pilot),
+      .slewed_data(slewed_data),
       .ready(replica_ready),
       .prompt_pilot_secondary(prompt_pilot_secondary),
       .prompt_data_secondary(prompt_data_secondary),
+      .slewed_pilot_secondary(slewed_pilot_secondary),
+      .slewed_data_secondary(slewed_data_secondary),
       .chips_available(chips_available),
       .tail_pilot(tail_pilot),
       .tail_data(tail_data),
       .pass_valid(lookup_valid),
       .pass_slot(lookup_pass.slot),
+      .pass_slew(lookup_pass.slew),
       .pass_advance(lookup_advance),
       .lane_enable(lookup_enable),
       .lane_index(lookup_index),

@@ -29,8 +29,8 @@ module kg_corr_jobs
     output mult_t [SLOTS-1:0][              1:0][       MULTS-1:0] carrier_mult,
     output logic  [SLOTS-1:0][CODE_LENGTH_W-1:0]                   tail_chip,
     output logic  [SLOTS-1:0][CODE_LENGTH_W-1:0]                   slew_tail_chip,
-    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_pilot_back,
-    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_data_back,
+    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_pilot_tail,
+    output logic  [SLOTS-1:0][  SECONDARY_W-1:0]                   slew_data_tail,
     output logic  [SLOTS-1:0][             31:0]                   new_code_rate,
     output logic  [SLOTS-1:0][             31:0]                   new_carrier_rate,
     output logic  [SLOTS-1:0][  TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps,
@@ -50,6 +50,7 @@ module kg_corr_jobs
     output logic [SLOTS-1:0]                     start_stop_q,
     output logic [SLOTS-1:0]                     start_slew_q,
     output logic [SLOTS-1:0]                     mid_update_q,
+    output logic [SLOTS-1:0]                     slew_window_q,
 
     // Life cycle events
     output logic             replica_load,
@@ -146,6 +147,7 @@ module kg_corr_jobs
   logic [SLOTS-1:0]                     start_stop;
   logic [SLOTS-1:0]                     start_slew;
   logic [SLOTS-1:0]                     mid_update;
+  logic [SLOTS-1:0]                     slew_window;
   logic [SLOTS-1:0]                     boundary_inside_next;
   logic [SLOTS-1:0]                     stop_inside_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first_next;
@@ -194,6 +196,11 @@ module kg_corr_jobs
         (stop_inside_next[slot] ? job_boundary_next[slot] : BLOCK_END);
     assign job_tic_next[slot] = BLOCK_OFFSET_W'(slot_tic_sample_q[slot][BLOCK_SHIFT-1:0]);
 
+    // The slewed window is filled for a slew at the start sample or at an
+    // epoch end inside the block
+    assign slew_window[slot] = start_slew[slot] || (boundary_inside_next[slot] &&
+        mid_update[slot] && update.slew_valid && !update.stop);
+
     kg_corr_prep prep (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -204,6 +211,8 @@ module kg_corr_jobs
         .data_secondary_length (cfg.data.secondary_length),
         .chip                  (saved.chip),
         .period                (saved.period),
+        .pilot_secondary       (saved.pilot.secondary),
+        .data_secondary        (saved.data.secondary),
         .lengthened            (saved.lengthened),
         .fraction              (saved.fraction),
         .code_rate             (saved.code_rate),
@@ -216,6 +225,8 @@ module kg_corr_jobs
         .slew_period           (update.slew_period),
         .slew_lengthened       (update.slew_lengthened),
         .slew_fraction         (update.slew_fraction),
+        .slew_pilot_move       (update.slew_pilot.secondary),
+        .slew_data_move        (update.slew_data.secondary),
         .done                  (prep_done[slot]),
         .boundary_samples      (boundary_samples[slot]),
         .code_mult             (code_mult[slot][0]),
@@ -224,8 +235,8 @@ module kg_corr_jobs
         .new_carrier_mult      (carrier_mult[slot][1]),
         .tail_chip             (tail_chip[slot]),
         .slew_tail_chip        (slew_tail_chip[slot]),
-        .slew_pilot_back       (slew_pilot_back[slot]),
-        .slew_data_back        (slew_data_back[slot])
+        .slew_pilot_tail       (slew_pilot_tail[slot]),
+        .slew_data_tail        (slew_data_tail[slot])
     );
   end
 
@@ -245,6 +256,7 @@ module kg_corr_jobs
     start_stop_q    <= start_stop;
     start_slew_q    <= start_slew;
     mid_update_q    <= mid_update;
+    slew_window_q   <= slew_window;
   end
 
   // Sample indices are formed without a carry into the block index. A job

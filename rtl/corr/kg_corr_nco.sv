@@ -19,9 +19,6 @@ module kg_corr_nco
 
     input phase_t [SLOTS-1:0]                    load_phase,
     input slew_t  [SLOTS-1:0]                    slew,
-    input logic   [SLOTS-1:0][  SECONDARY_W-1:0] slew_pilot_back,
-    input logic   [SLOTS-1:0][  SECONDARY_W-1:0] slew_data_back,
-    input logic   [SLOTS-1:0][CODE_LENGTH_W-1:0] slew_tail_chip,
     input logic   [SLOTS-1:0][CODE_LENGTH_W-1:0] length,
     input logic   [SLOTS-1:0][              7:0] pilot_secondary_length,
     input logic   [SLOTS-1:0][              7:0] data_secondary_length,
@@ -38,20 +35,17 @@ module kg_corr_nco
     output phase_t state_phase,
 
     // Lanes toward the replica lookup (after stage E)
-    output logic                                          lookup_valid,
-    output pass_t                                         lookup_pass,
-    output logic  [    ADVANCE_W-1:0]                     lookup_advance,
-    output logic  [    NUM_LANES-1:0]                     lookup_enable,
-    output logic  [    NUM_LANES-1:0][WINDOW_INDEX_W-1:0] lookup_index,
-    output logic  [    NUM_LANES-1:0][               7:0] lookup_fraction,
-    output logic  [    NUM_LANES-1:0][  SUBCARRIER_W-1:0] lookup_subcarrier,
-    output logic  [CODE_LENGTH_W-1:0]                     lookup_tail_chip,
-    output logic  [  SECONDARY_W-1:0]                     lookup_tail_pilot,
-    output logic  [  SECONDARY_W-1:0]                     lookup_tail_data
+    output logic                                      lookup_valid,
+    output pass_t                                     lookup_pass,
+    output logic  [ADVANCE_W-1:0]                     lookup_advance,
+    output logic  [NUM_LANES-1:0]                     lookup_enable,
+    output logic  [NUM_LANES-1:0][WINDOW_INDEX_W-1:0] lookup_index,
+    output logic  [NUM_LANES-1:0][               7:0] lookup_fraction,
+    output logic  [NUM_LANES-1:0][  SUBCARRIER_W-1:0] lookup_subcarrier
 );
 
   localparam int HALF = 16;
-  localparam int CHIP_SUM_W = CODE_LENGTH_W + 1;
+  localparam int CHIP_STEP_W = CODE_LENGTH_W + 2;  // signed, chip less two code lengths
 
   typedef logic [HALF-1:0] half_t;
 
@@ -82,12 +76,6 @@ module kg_corr_nco
     logic [SECONDARY_W-1:0] once;
     once = secondary_add(index, SECONDARY_W'(wraps != 2'd0), secondary_length);
     return (wraps == 2'd2) ? secondary_add(once, SECONDARY_W'(1), secondary_length) : once;
-  endfunction
-
-  function automatic logic [SECONDARY_W-1:0] secondary_back(input logic [SECONDARY_W-1:0] index,
-                                                            input logic [SECONDARY_W-1:0] back,
-                                                            input logic [7:0] secondary_length);
-    return (index >= back) ? index - back : SECONDARY_W'(8'(index) + secondary_length - 8'(back));
   endfunction
 
   // ==========================================================================
@@ -129,10 +117,15 @@ module kg_corr_nco
           carrier_step = job_carrier_mult[lanes];
         end
       end
-    end else if (pass.op == OP_ADVANCE) begin
-      code_step = MULT_W'({slew[pass.slot].fraction, 24'd0});
     end
   end
+
+  // A slewed pass moves the code by s_f before its lanes. The fraction is
+  // added to the step here and to each lane offset in stage B, so the
+  // running phase takes no extra add. It lies wholly in the upper half.
+  logic [MULT_W-HALF-1:0] slew_step;
+
+  assign slew_step = pass.slew ? (MULT_W - HALF)'({slew[pass.slot].fraction, 8'd0}) : '0;
 
   logic                    a_valid_q;
   pass_t                   a_pass_q;
@@ -158,7 +151,7 @@ module kg_corr_nco
       a_pass_q                       <= pass;
       a_code_low_q                   <= code_low_q;
       a_theta_low_q                  <= theta_low_q;
-      a_code_step_q                  <= code_step[MULT_W-1:HALF];
+      a_code_step_q                  <= code_step[MULT_W-1:HALF] + slew_step;
       a_carrier_step_q               <= carrier_step[MULT_W-1:HALF];
       {a_code_carry_q, code_low_q}   <= {1'b0, code_low_q} + {1'b0, code_step[HALF-1:0]};
       {a_theta_carry_q, theta_low_q} <= {1'b0, theta_low_q} + {1'b0, carrier_step[HALF-1:0]};
@@ -198,7 +191,12 @@ module kg_corr_nco
   logic        [    NUM_LANES-1:0][         HALF:0] b_theta_lane_low_q;
   logic        [    NUM_LANES-1:0][MULT_W-HALF-1:0] b_code_offset_q;
   logic        [    NUM_LANES-1:0][       HALF-1:0] b_carrier_offset_q;
-  logic        [CODE_LENGTH_W-1:0]                  b_length_q;
+  logic        [  CHIP_STEP_W-1:0]                  b_minus_one_q;
+  logic        [  CHIP_STEP_W-1:0]                  b_minus_two_q;
+  logic        [CODE_LENGTH_W-1:0]                  b_slew_chip_q;
+  logic        [     PERIOD_W-1:0]                  b_slew_period_q;
+  logic        [  SECONDARY_W-1:0]                  b_slew_pilot_q;
+  logic        [  SECONDARY_W-1:0]                  b_slew_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -217,7 +215,12 @@ module kg_corr_nco
           (HALF + 1)'(a_theta_carry_q);
 
       b_pass_q        <= a_pass_q;
-      b_length_q      <= length[a_pass_q.slot];
+      b_minus_one_q   <= -CHIP_STEP_W'(length[a_pass_q.slot]);
+      b_minus_two_q   <= -(CHIP_STEP_W'(length[a_pass_q.slot]) << 1);
+      b_slew_chip_q   <= slew[a_pass_q.slot].chip;
+      b_slew_period_q <= slew[a_pass_q.slot].period;
+      b_slew_pilot_q  <= slew[a_pass_q.slot].pilot_secondary;
+      b_slew_data_q   <= slew[a_pass_q.slot].data_secondary;
       b_code_q        <= {code_high_q, a_code_low_q};
       b_theta_q       <= {theta_high_q, a_theta_low_q};
       b_advance_q     <= ADVANCE_W'(a_code_step_q[MULT_W-HALF-1:HALF]) + ADVANCE_W'(code_sum[HALF]);
@@ -234,7 +237,8 @@ module kg_corr_nco
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         b_code_lane_low_q[lane] <= {1'b0, a_code_low_q} + {1'b0, a_code_offset_q[lane][HALF-1:0]};
         b_theta_lane_low_q[lane] <= {1'b0, a_theta_low_q} + {1'b0, a_carrier_offset_q[lane][HALF-1:0]};
-        b_code_offset_q[lane] <= a_code_offset_q[lane][MULT_W-1:HALF];
+        b_code_offset_q[lane] <= a_code_offset_q[lane][MULT_W-1:HALF] + (a_pass_q.slew ?
+            (MULT_W - HALF)'({slew[a_pass_q.slot].fraction, 8'd0}) : '0);
         b_carrier_offset_q[lane] <= a_carrier_offset_q[lane][2*HALF-1:HALF];
       end
     end
@@ -265,50 +269,81 @@ module kg_corr_nco
   logic  [    NUM_LANES-1:0][            5:0] c_carrier_index_q;
   logic  [              7:0]                  c_pilot_length_q;
   logic  [              7:0]                  c_data_length_q;
-  logic  [  SECONDARY_W-1:0]                  c_pilot_move_q;
-  logic  [  SECONDARY_W-1:0]                  c_data_move_q;
-  logic  [  SECONDARY_W-1:0]                  c_pilot_back_q;
-  logic  [  SECONDARY_W-1:0]                  c_data_back_q;
+  logic  [  SECONDARY_W-1:0]                  c_slew_pilot_q;
+  logic  [  SECONDARY_W-1:0]                  c_slew_data_q;
 
-  logic  [CODE_LENGTH_W-1:0]                  chip_base;
-  logic  [     PERIOD_W-1:0]                  period_base;
-  logic  [   CHIP_SUM_W-1:0]                  running_sum;
-  logic  [   CHIP_SUM_W-1:0]                  fresh_sum;
-  logic  [              1:0]                  running_wraps;
-  logic  [              1:0]                  fresh_wraps;
-  logic  [     PERIOD_W-1:0]                  running_period;
-  logic  [   CHIP_SUM_W-1:0]                  chip_sum;
-  logic  [   CHIP_SUM_W-1:0]                  length_one;
-  logic  [   CHIP_SUM_W-1:0]                  length_two;
-  logic  [              1:0]                  wraps;
+  typedef struct packed {
+    logic [CODE_LENGTH_W-1:0] chip;
+    logic [1:0]               wraps;
+  } chip_step_t;
 
-  // A lane pass that opens an epoch counts from chip 0 of period 0. Both
-  // counts are formed side by side and the pass picks one at the end.
-  function automatic logic [1:0] wraps_of(input logic [CHIP_SUM_W-1:0] sum,
-                                          input logic [CHIP_SUM_W-1:0] one,
-                                          input logic [CHIP_SUM_W-1:0] two);
-    return (sum >= two) ? 2'd2 : (sum >= one) ? 2'd1 : 2'd0;
+  // The sum and the sum less one and two code lengths are formed side by
+  // side, and the signs of the differences give the wraps, so no compare
+  // waits for an add.
+  function automatic chip_step_t chip_step(
+      input logic [CODE_LENGTH_W-1:0] base, input logic [ADVANCE_W-1:0] advance,
+      input logic [CHIP_STEP_W-1:0] minus_one, input logic [CHIP_STEP_W-1:0] minus_two);
+    logic [CODE_LENGTH_W-1:0] sum;
+    logic [  CHIP_STEP_W-1:0] once;
+    logic [  CHIP_STEP_W-1:0] twice;
+    sum   = base + CODE_LENGTH_W'(advance);
+    once  = CHIP_STEP_W'(base) + CHIP_STEP_W'(advance) + minus_one;
+    twice = CHIP_STEP_W'(base) + CHIP_STEP_W'(advance) + minus_two;
+    if (!twice[CHIP_STEP_W-1]) begin
+      return '{chip: CODE_LENGTH_W'(twice), wraps: 2'd2};
+    end else if (!once[CHIP_STEP_W-1]) begin
+      return '{chip: CODE_LENGTH_W'(once), wraps: 2'd1};
+    end
+    return '{chip: sum, wraps: 2'd0};
   endfunction
 
-  assign length_one = CHIP_SUM_W'(b_length_q);
-  assign length_two = {b_length_q, 1'b0};
-  assign running_sum = CHIP_SUM_W'(chip_q) + CHIP_SUM_W'(b_advance_q);
-  assign fresh_sum = CHIP_SUM_W'(b_advance_q);
-  assign running_wraps = wraps_of(running_sum, length_one, length_two);
-  assign fresh_wraps = wraps_of(fresh_sum, length_one, length_two);
+  logic       [CODE_LENGTH_W-1:0] chip_base;
+  logic       [     PERIOD_W-1:0] period_base;
+  chip_step_t                     running_step;
+  chip_step_t                     fresh_step;
+  chip_step_t                     slewed_step;
+  chip_step_t                     step;
+  logic       [     PERIOD_W-1:0] running_period;
+  logic       [     PERIOD_W-1:0] slewed_period;
+  logic       [              1:0] wraps;
+
+  // A pass that opens an epoch counts from chip 0 of period 0, and a slewed
+  // pass from the slewed position. The counts are formed side by side and
+  // the pass picks one at the end.
+  assign running_step = chip_step(chip_q, b_advance_q, b_minus_one_q, b_minus_two_q);
+  assign fresh_step   = chip_step('0, b_advance_q, b_minus_one_q, b_minus_two_q);
+  assign slewed_step  = chip_step(b_slew_chip_q, b_advance_q, b_minus_one_q, b_minus_two_q);
+
+  // The period counts one and two on are formed ahead of the wraps, which
+  // only pick one
+  function automatic logic [PERIOD_W-1:0] period_after(input logic [PERIOD_W-1:0] period,
+                                                       input logic [1:0] crossed);
+    case (crossed)
+      2'd2: return period + PERIOD_W'(2);
+      2'd1: return period + PERIOD_W'(1);
+      default: return period;
+    endcase
+  endfunction
+
+  assign running_period = period_after(period_q, running_step.wraps);
+  assign slewed_period = period_after(b_slew_period_q, slewed_step.wraps);
+  assign wraps = step.wraps;
 
   always_comb begin
-    case (running_wraps)
-      2'd2: running_period = period_q + PERIOD_W'(2);
-      2'd1: running_period = period_q + PERIOD_W'(1);
-      default: running_period = period_q;
-    endcase
+    if (b_pass_q.slew) begin
+      chip_base   = b_slew_chip_q;
+      period_base = b_slew_period_q;
+      step        = slewed_step;
+    end else if (b_pass_q.epoch_start) begin
+      chip_base   = '0;
+      period_base = '0;
+      step        = fresh_step;
+    end else begin
+      chip_base   = chip_q;
+      period_base = period_q;
+      step        = running_step;
+    end
   end
-
-  assign chip_base = b_pass_q.epoch_start ? '0 : chip_q;
-  assign period_base = b_pass_q.epoch_start ? '0 : period_q;
-  assign chip_sum = b_pass_q.epoch_start ? fresh_sum : running_sum;
-  assign wraps = b_pass_q.epoch_start ? fresh_wraps : running_wraps;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -333,10 +368,8 @@ module kg_corr_nco
       c_wraps_q           <= wraps;
       c_pilot_length_q    <= pilot_secondary_length[b_pass_q.slot];
       c_data_length_q     <= data_secondary_length[b_pass_q.slot];
-      c_pilot_move_q      <= slew[b_pass_q.slot].pilot_move;
-      c_data_move_q       <= slew[b_pass_q.slot].data_move;
-      c_pilot_back_q      <= slew_pilot_back[b_pass_q.slot];
-      c_data_back_q       <= slew_data_back[b_pass_q.slot];
+      c_slew_pilot_q      <= b_slew_pilot_q;
+      c_slew_data_q       <= b_slew_data_q;
       c_cycles_low_q      <= cycles_low_q;
       c_cycles_carry_q    <= cycles_sum[HALF];
       c_cycles_negative_q <= b_cycles_step_q[3];
@@ -355,32 +388,22 @@ module kg_corr_nco
         c_carrier_index_q[lane] <= 6'(theta_high >> (HALF - 6));
       end
 
-      case (b_pass_q.op)
-        OP_LOAD: begin
-          chip_q              <= load_phase[b_pass_q.slot].chip;
-          period_q            <= load_phase[b_pass_q.slot].period;
-          cycles_low_q        <= load_phase[b_pass_q.slot].carrier_cycles[HALF-1:0];
-          c_cycles_carry_q    <= 1'b0;
-          c_cycles_negative_q <= 1'b0;
+      if (b_pass_q.op == OP_LOAD) begin
+        chip_q              <= load_phase[b_pass_q.slot].chip;
+        period_q            <= load_phase[b_pass_q.slot].period;
+        cycles_low_q        <= load_phase[b_pass_q.slot].carrier_cycles[HALF-1:0];
+        c_cycles_carry_q    <= 1'b0;
+        c_cycles_negative_q <= 1'b0;
+      end else begin
+        chip_q <= step.chip;
+        if (b_pass_q.slew) begin
+          period_q <= slewed_period;
+        end else if (b_pass_q.epoch_start) begin
+          period_q <= PERIOD_W'(fresh_step.wraps);
+        end else begin
+          period_q <= running_period;
         end
-        OP_BOUNDARY: begin
-          if (b_pass_q.slew) begin
-            chip_q   <= slew[b_pass_q.slot].chip;
-            period_q <= slew[b_pass_q.slot].period;
-          end else if (b_pass_q.epoch_start) begin
-            chip_q   <= '0;
-            period_q <= '0;
-          end
-        end
-        default: begin
-          case (wraps)
-            2'd2: chip_q <= CODE_LENGTH_W'(chip_sum - length_two);
-            2'd1: chip_q <= CODE_LENGTH_W'(chip_sum - length_one);
-            default: chip_q <= CODE_LENGTH_W'(chip_sum);
-          endcase
-          period_q <= b_pass_q.epoch_start ? PERIOD_W'(fresh_wraps) : running_period;
-        end
-      endcase
+      end
     end
   end
 
@@ -398,8 +421,8 @@ module kg_corr_nco
   // separate cycles.
   logic   [SECONDARY_W-1:0]                  pilot_secondary_q;
   logic   [SECONDARY_W-1:0]                  data_secondary_q;
-  logic   [SECONDARY_W-1:0]                  slew_pilot_secondary;
-  logic   [SECONDARY_W-1:0]                  slew_data_secondary;
+  logic   [SECONDARY_W-1:0]                  pilot_secondary_base;
+  logic   [SECONDARY_W-1:0]                  data_secondary_base;
   half_t                                     cycles_high_q;
 
   logic                                      d_valid_q;
@@ -410,15 +433,10 @@ module kg_corr_nco
   logic   [  NUM_LANES-1:0][CHIP_FRAC_W-1:0] d_lane_fraction_q;
   logic   [  NUM_LANES-1:0][  ADVANCE_W-1:0] d_lane_advance_q;
   logic   [  NUM_LANES-1:0]                  d_twelve_carry_q;
-  logic   [SECONDARY_W-1:0]                  d_slew_pilot_q;
-  logic   [SECONDARY_W-1:0]                  d_slew_data_q;
-  logic   [SECONDARY_W-1:0]                  d_pilot_back_q;
-  logic   [SECONDARY_W-1:0]                  d_data_back_q;
-  logic   [            7:0]                  d_pilot_length_q;
-  logic   [            7:0]                  d_data_length_q;
 
-  assign slew_pilot_secondary = secondary_add(pilot_secondary_q, c_pilot_move_q, c_pilot_length_q);
-  assign slew_data_secondary  = secondary_add(data_secondary_q, c_data_move_q, c_data_length_q);
+  // A slewed pass counts on from the secondary indices of the slewed window
+  assign pilot_secondary_base = c_pass_q.slew ? c_slew_pilot_q : pilot_secondary_q;
+  assign data_secondary_base  = c_pass_q.slew ? c_slew_data_q : data_secondary_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -438,12 +456,6 @@ module kg_corr_nco
       d_advance_q <= c_advance_q;
       d_lane_fraction_q <= c_lane_fraction_q;
       d_lane_advance_q <= c_lane_advance_q;
-      d_slew_pilot_q <= slew_pilot_secondary;
-      d_slew_data_q <= slew_data_secondary;
-      d_pilot_back_q <= c_pilot_back_q;
-      d_data_back_q <= c_data_back_q;
-      d_pilot_length_q <= c_pilot_length_q;
-      d_data_length_q <= c_data_length_q;
       d_phase_q <= '{
           fraction: c_code_q,
           carrier_phase: c_theta_q,
@@ -454,22 +466,13 @@ module kg_corr_nco
           data_secondary: data_secondary_q
       };
 
-      case (c_pass_q.op)
-        OP_LOAD: begin
-          pilot_secondary_q <= load_phase[c_pass_q.slot].pilot_secondary;
-          data_secondary_q  <= load_phase[c_pass_q.slot].data_secondary;
-        end
-        OP_BOUNDARY: begin
-          if (c_pass_q.slew) begin
-            pilot_secondary_q <= slew_pilot_secondary;
-            data_secondary_q  <= slew_data_secondary;
-          end
-        end
-        default: begin
-          pilot_secondary_q <= secondary_wrap(pilot_secondary_q, c_wraps_q, c_pilot_length_q);
-          data_secondary_q  <= secondary_wrap(data_secondary_q, c_wraps_q, c_data_length_q);
-        end
-      endcase
+      if (c_pass_q.op == OP_LOAD) begin
+        pilot_secondary_q <= load_phase[c_pass_q.slot].pilot_secondary;
+        data_secondary_q  <= load_phase[c_pass_q.slot].data_secondary;
+      end else begin
+        pilot_secondary_q <= secondary_wrap(pilot_secondary_base, c_wraps_q, c_pilot_length_q);
+        data_secondary_q  <= secondary_wrap(data_secondary_base, c_wraps_q, c_data_length_q);
+      end
 
       cycles_high_q <= cycles_high_q + cycles_step_high + HALF'(c_cycles_carry_q);
       if (c_pass_q.op == OP_LOAD) begin
@@ -505,12 +508,9 @@ module kg_corr_nco
 
   always_ff @(posedge clk) begin
     if (d_valid_q) begin
-      lookup_pass       <= d_pass_q;
-      lookup_advance    <= d_advance_q;
-      lookup_enable     <= d_enable_q;
-      lookup_tail_chip  <= slew_tail_chip[d_pass_q.slot];
-      lookup_tail_pilot <= secondary_back(d_slew_pilot_q, d_pilot_back_q, d_pilot_length_q);
-      lookup_tail_data  <= secondary_back(d_slew_data_q, d_data_back_q, d_data_length_q);
+      lookup_pass    <= d_pass_q;
+      lookup_advance <= d_advance_q;
+      lookup_enable  <= d_enable_q;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lookup_index[lane]      <= WINDOW_INDEX_W'(REPLICA_BACK_CHIPS) +
             WINDOW_INDEX_W'(d_lane_advance_q[lane]);

@@ -13,12 +13,15 @@ package kg_corr_pkg;
   localparam int MULTS = 9;  // multiples 0 to 8 lanes
   localparam int LANE_FIELD_W = 4;  // lane position 0..8
   localparam int ADVANCE_W = 3;  // chips moved by one pass, 0..4
+  localparam int SHIFTS = 5;  // one-hot window shift of 0 to 4 chips
   localparam int WINDOW_CHIPS = 2 * REPLICA_BACK_CHIPS;
   localparam int WINDOW_INDEX_W = $clog2(WINDOW_CHIPS);
   localparam int SUBCARRIER_W = 9;  // bits [32:24] of 12 times a phase
   localparam int REPLICA_W = 4;  // {zero, negative, shift[1:0]}
   localparam int BLOCK_OFFSET_W = BLOCK_SHIFT + 1;  // sample offset 0..1024
   localparam int SLOTS = 2;
+  localparam int WINDOWS = 2;  // per slot: running and slewed
+  localparam int MEMORY_CHIPS_NEEDED = 32;  // eight passes ahead of the window
   localparam int FLAG_LOOP = 4;  // dump flag: the loop set a rate of the epoch
   localparam int LANE_BITS = 3;  // sample within a ring word
 
@@ -46,7 +49,6 @@ package kg_corr_pkg;
     OP_LANES    = 3'd0,  // correlate lanes [first_lane, end_lane) of a group
     OP_LOAD     = 3'd1,  // load the phases of a new job
     OP_BOUNDARY = 3'd2,  // epoch boundary: dump, clear, apply the update
-    OP_ADVANCE  = 3'd3,  // move the code by the slew fraction
     OP_CAPTURE  = 3'd4,  // TIC latch of the state at this point
     OP_END      = 3'd5   // job end: capture the state for write-back
   } op_e;
@@ -59,7 +61,7 @@ package kg_corr_pkg;
     logic [LANE_FIELD_W-1:0] first_lane;
     logic [LANE_FIELD_W-1:0] end_lane;
     logic                    dump;         // write the dump record of the epoch ended
-    logic                    slew;         // OP_BOUNDARY: reposition the code
+    logic                    slew;         // the pass starts at the slewed position
     logic                    epoch_start;  // new epoch, ahead of the lanes of OP_LANES
     logic [WORD_W-1:0]       word;
   } pass_t;
@@ -75,12 +77,13 @@ package kg_corr_pkg;
     logic [SECONDARY_W-1:0]      data_secondary;
   } phase_t;
 
+  // Code position after a slew, secondary indices from the slewed window
   typedef struct packed {
     logic [CODE_LENGTH_W-1:0] chip;
     logic [PERIOD_W-1:0]      period;
-    logic [SECONDARY_W-1:0]   pilot_move;  // q mod Ls of each component
-    logic [SECONDARY_W-1:0]   data_move;
-    logic [7:0]               fraction;    // s_f
+    logic [SECONDARY_W-1:0]   pilot_secondary;
+    logic [SECONDARY_W-1:0]   data_secondary;
+    logic [7:0]               fraction;         // s_f
   } slew_t;
 
   // Write-back fields settled by the sequencer

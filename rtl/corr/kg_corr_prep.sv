@@ -17,6 +17,8 @@ module kg_corr_prep
 
     input logic [CODE_LENGTH_W-1:0] chip,
     input logic [     PERIOD_W-1:0] period,
+    input logic [  SECONDARY_W-1:0] pilot_secondary,
+    input logic [  SECONDARY_W-1:0] data_secondary,
     input logic                     lengthened,
     input logic [  CHIP_FRAC_W-1:0] fraction,
     input logic [             31:0] code_rate,
@@ -30,6 +32,8 @@ module kg_corr_prep
     input logic [     PERIOD_W-1:0] slew_period,
     input logic                     slew_lengthened,
     input logic [              7:0] slew_fraction,
+    input logic [  SECONDARY_W-1:0] slew_pilot_move,
+    input logic [  SECONDARY_W-1:0] slew_data_move,
 
     output logic                      done,
     output logic  [             11:0] boundary_samples,
@@ -39,8 +43,8 @@ module kg_corr_prep
     output mult_t [        MULTS-1:0] new_carrier_mult,
     output logic  [CODE_LENGTH_W-1:0] tail_chip,
     output logic  [CODE_LENGTH_W-1:0] slew_tail_chip,
-    output logic  [  SECONDARY_W-1:0] slew_pilot_back,
-    output logic  [  SECONDARY_W-1:0] slew_data_back
+    output logic  [  SECONDARY_W-1:0] slew_pilot_tail,
+    output logic  [  SECONDARY_W-1:0] slew_data_tail
 );
 
   localparam int HALF_W = MULT_W / 2;
@@ -275,54 +279,102 @@ module kg_corr_prep
   // primary wraps crossed on the way back.
   logic signed [CODE_LENGTH_W+1:0] tail_q;
   logic signed [CODE_LENGTH_W+1:0] slew_tail_q;
-  logic        [              3:0] slew_wraps_q;
-  logic        [              3:0] back_count_q;
-  logic        [  SECONDARY_W-1:0] pilot_back_q;
-  logic        [  SECONDARY_W-1:0] data_back_q;
+  logic        [              2:0] tail_wraps_q;
+  logic        [              2:0] slew_wraps_q;
+  logic        [     PERIOD_W-1:0] periods_to_end_q;
   logic                            tails_done;
 
-  function automatic logic [SECONDARY_W-1:0] secondary_next(input logic [SECONDARY_W-1:0] index,
-                                                            input logic [7:0] secondary_length);
-    return (8'(index) + 8'd1 >= secondary_length) ? '0 : index + 1'b1;
-  endfunction
-
-  assign tails_done = !tail_q[CODE_LENGTH_W+1] && !slew_tail_q[CODE_LENGTH_W+1] &&
-      (back_count_q == slew_wraps_q);
+  assign tails_done = !tail_q[CODE_LENGTH_W+1] && !slew_tail_q[CODE_LENGTH_W+1];
 
   always_ff @(posedge clk) begin
     if (start) begin
-      tail_q       <= (CODE_LENGTH_W + 2)'(chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
-      slew_tail_q  <= (CODE_LENGTH_W + 2)'(slew_chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
+      tail_q <= (CODE_LENGTH_W + 2)'(chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
+      slew_tail_q <= (CODE_LENGTH_W + 2)'(slew_chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
+      tail_wraps_q <= '0;
       slew_wraps_q <= '0;
-      back_count_q <= '0;
-      pilot_back_q <= '0;
-      data_back_q  <= '0;
+      periods_to_end_q <= slew_at_start ? '0 : end_period - period;
     end else begin
       if (tail_q[CODE_LENGTH_W+1]) begin
-        tail_q <= tail_q + (CODE_LENGTH_W + 2)'(length);
+        tail_q       <= tail_q + (CODE_LENGTH_W + 2)'(length);
+        tail_wraps_q <= tail_wraps_q + 1'b1;
       end
       if (slew_tail_q[CODE_LENGTH_W+1]) begin
         slew_tail_q  <= slew_tail_q + (CODE_LENGTH_W + 2)'(length);
         slew_wraps_q <= slew_wraps_q + 1'b1;
-      end else if (back_count_q != slew_wraps_q) begin
-        back_count_q <= back_count_q + 1'b1;
-        pilot_back_q <= secondary_next(pilot_back_q, pilot_secondary_length);
-        data_back_q  <= secondary_next(data_back_q, data_secondary_length);
       end
     end
   end
 
-  assign tail_chip       = tail_q[CODE_LENGTH_W-1:0];
-  assign slew_tail_chip  = slew_tail_q[CODE_LENGTH_W-1:0];
-  assign slew_pilot_back = pilot_back_q;
-  assign slew_data_back  = data_back_q;
+  assign tail_chip      = tail_q[CODE_LENGTH_W-1:0];
+  assign slew_tail_chip = slew_tail_q[CODE_LENGTH_W-1:0];
+
+  // ==========================================================================
+  // Secondary indices of the slewed window
+  // ==========================================================================
+
+  // The context chip sits w_t wraps before the prompt, which is P wraps
+  // before the slew at the epoch end (none for a slew at the start sample).
+  // The slew moves the index by q, and the slewed window starts w_s wraps
+  // back, so its first chip has (k + w_t + P + q - w_s) mod Ls. Adding
+  // 8 Ls keeps the sum positive, and the modulo is a restoring reduction
+  // one bit a cycle.
+  localparam int MOVED_W = 11;  // 127 + 127 + 510 + 6 + 8 x 128 < 2^11
+  localparam int SHIFTED_W = MOVED_W + 7;
+  localparam logic [3:0] REDUCE_STEPS = 4'(MOVED_W);
+
+  logic [1:0][    MOVED_W-1:0] moved_base_q;
+  logic [1:0][    MOVED_W-1:0] moved_q;
+  logic [1:0][  SHIFTED_W-1:0] shifted_length_q;
+  logic [1:0][SECONDARY_W-1:0] component_secondary;
+  logic [1:0][SECONDARY_W-1:0] component_move;
+  logic [1:0][            7:0] component_length;
+  logic                        reduce_started_q;
+  logic [3:0]                  reduce_step_q;
+  logic                        reduce_done;
+
+  assign component_secondary = {data_secondary, pilot_secondary};
+  assign component_move      = {slew_data_move, slew_pilot_move};
+  assign component_length    = {data_secondary_length, pilot_secondary_length};
+  assign reduce_done         = reduce_started_q && (reduce_step_q == REDUCE_STEPS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      reduce_started_q <= 1'b0;
+      reduce_step_q    <= '0;
+    end else if (!reduce_started_q) begin
+      reduce_started_q <= tails_done;
+    end else if (!reduce_done) begin
+      reduce_step_q <= reduce_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int component = 0; component < 2; component++) begin
+      if (start) begin
+        moved_base_q[component] <= MOVED_W'(component_secondary[component]) +
+            MOVED_W'(component_move[component]) + {component_length[component], 3'b000};
+      end else if (!reduce_started_q) begin
+        moved_q[component] <= moved_base_q[component] + MOVED_W'(periods_to_end_q) +
+            MOVED_W'(tail_wraps_q) - MOVED_W'(slew_wraps_q);
+        shifted_length_q[component] <= SHIFTED_W'(component_length[component]) << (MOVED_W - 1);
+      end else if (!reduce_done) begin
+        if (SHIFTED_W'(moved_q[component]) >= shifted_length_q[component]) begin
+          moved_q[component] <= moved_q[component] - MOVED_W'(shifted_length_q[component]);
+        end
+        shifted_length_q[component] <= shifted_length_q[component] >> 1;
+      end
+    end
+  end
+
+  assign slew_pilot_tail = SECONDARY_W'(moved_q[0]);
+  assign slew_data_tail  = SECONDARY_W'(moved_q[1]);
 
   // Registered, so the replica load that it starts leaves a flop
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       done <= 1'b0;
     end else begin
-      done <= mult_done && (distance_state_q == DIST_DONE) && tails_done;
+      done <= mult_done && (distance_state_q == DIST_DONE) && reduce_done;
     end
   end
 

@@ -38,10 +38,7 @@ module kg_corr_seq
     input logic         [SLOTS-1:0][   TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps,
 
     // Replica windows
-    input logic [SLOTS-1:0][5:0] chips_available,
-    input logic [SLOTS-1:0]      replica_ready,
-    input logic                  replica_reposition,
-    input logic                  replica_reposition_slot,
+    input logic [SLOTS-1:0][WINDOWS-1:0][5:0] chips_available,
 
     // Ring words and their slot check
     input  logic                                         word_valid,
@@ -74,18 +71,15 @@ module kg_corr_seq
 );
 
   localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-  localparam int MEMORY_CHIPS_NEEDED = 32;  // eight passes ahead of the window
   localparam logic [BLOCK_OFFSET_W-1:0] LANE_MASK = BLOCK_OFFSET_W'(NUM_LANES - 1);
   localparam logic [BLOCK_OFFSET_W-1:0] WORD_MASK = BLOCK_OFFSET_W'(LANES_PER_WORD - 1);
 
   typedef enum logic [2:0] {
-    RUN_IDLE    = 3'd0,
-    RUN_LOAD    = 3'd1,
-    RUN_START   = 3'd2,  // update at the start sample
-    RUN_REFILL  = 3'd3,  // window refill after a slew
-    RUN_ADVANCE = 3'd4,  // slew fraction
-    RUN_PASSES  = 3'd5,
-    RUN_END     = 3'd6
+    RUN_IDLE   = 3'd0,
+    RUN_LOAD   = 3'd1,
+    RUN_START  = 3'd2,  // update at the start sample
+    RUN_PASSES = 3'd3,
+    RUN_END    = 3'd4
   } run_state_e;
 
   run_state_e                        run_state_q;
@@ -100,7 +94,7 @@ module kg_corr_seq
   logic                              rate_new_q;
   logic                              lengthened_q;
   logic                              update_used_q;
-  logic         [         SLOTS-1:0] repositioned_q;
+  logic                              slewed_q;
   logic         [RECORD_COUNT_W-1:0] records_reserved_q;
 
   chan_cfg_t                         run_cfg;
@@ -122,17 +116,21 @@ module kg_corr_seq
   logic                              lanes_go;
   logic         [               5:0] chips_available_run;
   logic         [               7:0] update_flags;
-  logic                              refill_done;
   logic                              dump_allowed;
+  logic                              slew_cut;
 
   assign run_cfg = slot_cfg_q[run_slot_q];
   assign run_context = slot_context_q[run_slot_q];
   assign run_update = slot_update_q[run_slot_q];
   assign memory_code = run_cfg.pilot.memory || (run_cfg.data.memory && run_cfg.data_enable);
-  assign chips_available_run = chips_available[run_slot_q];
-  assign chips_ready = !memory_code || (chips_available_run >= 6'(MEMORY_CHIPS_NEEDED));
   assign record_room = (records_reserved_q < RECORD_COUNT_W'(RECORD_DEPTH));
-  assign refill_done = repositioned_q[run_slot_q] && replica_ready[run_slot_q];
+
+  // Passes after the slew read the slewed window. That window gives no chip
+  // before the slewed pass, and the job is not ready until it has the chips
+  // of eight passes queued, so the slewed pass is tested on the running
+  // window like the passes before it.
+  assign chips_available_run = chips_available[run_slot_q][slewed_q];
+  assign chips_ready = !memory_code || (chips_available_run >= 6'(MEMORY_CHIPS_NEEDED));
 
   assign group_start = position_q & ~LANE_MASK;
   assign group_end = group_start + BLOCK_OFFSET_W'(NUM_LANES);
@@ -144,10 +142,15 @@ module kg_corr_seq
   assign at_end = (position_q == job_end[run_slot_q]);
 
   // An epoch end is applied by the lane pass that starts at the boundary.
-  // It takes a pass of its own before a stop, a slew (the replica window is
-  // refilled) or a TIC on the boundary sample (the latch sees the new epoch).
-  assign boundary_alone = at_boundary &&
-      (stop_inside[run_slot_q] || (mid_update_q[run_slot_q] && run_update.slew_valid) || at_tic);
+  // It takes a pass of its own before a stop or a TIC on the boundary
+  // sample (the latch sees the new epoch).
+  assign boundary_alone = at_boundary && (stop_inside[run_slot_q] || at_tic);
+
+  // A slewed pass over a whole group of eight could move the code five
+  // chips with the slew fraction, one more than the window shifts. It stops
+  // before the last lane, which is then taken by a pass of its own.
+  assign slew_cut = (NUM_LANES == LANES_PER_WORD) && at_boundary && mid_update_q[run_slot_q] &&
+      run_update.slew_valid && !stop_inside[run_slot_q] && (position_q == group_start);
 
   // The pass ends at the group end or at the next event inside the group.
   // The candidates are compared side by side.
@@ -165,6 +168,8 @@ module kg_corr_seq
       pass_end = job_boundary[run_slot_q];
     end else if (tic_ahead) begin
       pass_end = job_tic[run_slot_q];
+    end else if (slew_cut) begin
+      pass_end = group_end - 1'b1;
     end else if (job_end[run_slot_q] < group_end) begin
       pass_end = job_end[run_slot_q];
     end else begin
@@ -186,7 +191,7 @@ module kg_corr_seq
 
   // The pass takes the word when it ends at the word end or at the job end,
   // which is when no boundary or TIC falls inside the group
-  assign word_ready = lanes_go && !boundary_ahead && !tic_ahead &&
+  assign word_ready = lanes_go && !boundary_ahead && !tic_ahead && !slew_cut &&
       ((group_end == word_end) || (job_end[run_slot_q] <= group_end));
 
   assign run_take = (run_state_q == RUN_IDLE) && slot_ready[run_slot_q] && !clear;
@@ -245,10 +250,9 @@ module kg_corr_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      run_state_q    <= RUN_IDLE;
-      run_slot_q     <= 1'b0;
-      issue_valid_q  <= 1'b0;
-      repositioned_q <= '0;
+      run_state_q   <= RUN_IDLE;
+      run_slot_q    <= 1'b0;
+      issue_valid_q <= 1'b0;
     end else begin
       issue_valid_q <= 1'b0;
 
@@ -272,20 +276,7 @@ module kg_corr_seq
 
         RUN_START: begin
           issue_valid_q <= 1'b1;
-          run_state_q   <= start_slew_q[run_slot_q] ? RUN_REFILL : RUN_PASSES;
-        end
-
-        RUN_REFILL: begin
-          if (refill_done) begin
-            run_state_q <= RUN_ADVANCE;
-          end
-        end
-
-        RUN_ADVANCE: begin
-          if (chips_ready) begin
-            issue_valid_q <= 1'b1;
-            run_state_q   <= RUN_PASSES;
-          end
+          run_state_q   <= RUN_PASSES;
         end
 
         RUN_PASSES: begin
@@ -294,8 +285,6 @@ module kg_corr_seq
               issue_valid_q <= 1'b1;
               if (stop_inside[run_slot_q]) begin
                 run_state_q <= RUN_END;
-              end else if (mid_update_q[run_slot_q] && run_update.slew_valid) begin
-                run_state_q <= RUN_REFILL;
               end
             end
           end else if (at_tic) begin
@@ -319,13 +308,6 @@ module kg_corr_seq
 
         default: run_state_q <= RUN_IDLE;
       endcase
-
-      if (run_state_q != RUN_REFILL) begin
-        repositioned_q[run_slot_q] <= 1'b0;
-      end
-      if (replica_reposition) begin
-        repositioned_q[replica_reposition_slot] <= 1'b1;
-      end
     end
   end
 
@@ -358,6 +340,7 @@ module kg_corr_seq
         rate_new_q      <= 1'b0;
         lengthened_q    <= run_context.lengthened;
         update_used_q   <= 1'b0;
+        slewed_q        <= 1'b0;
         if (run_take) begin
           tic_latched_q[run_slot_q]   <= 1'b0;
           boundary_seen_q[run_slot_q] <= 1'b0;
@@ -377,11 +360,8 @@ module kg_corr_seq
         flags_q          <= flags_q | update_flags;
         if (start_slew_q[run_slot_q]) begin
           lengthened_q <= run_update.slew_lengthened;
+          slewed_q     <= 1'b1;
         end
-      end
-
-      RUN_ADVANCE: begin
-        issue_q.op <= OP_ADVANCE;
       end
 
       RUN_PASSES: begin
@@ -401,6 +381,7 @@ module kg_corr_seq
           count_q <= '0;
           if (mid_update_q[run_slot_q] && !stop_inside[run_slot_q]) begin
             issue_q.slew     <= run_update.slew_valid;
+            slewed_q         <= run_update.slew_valid;
             issue_q.rate_new <= 1'b1;
             rate_new_q       <= 1'b1;
             flags_q          <= update_flags;

@@ -1,5 +1,5 @@
 // ============================================================================
-// kg_replica.sv : replica generator with two job windows
+// kg_replica.sv : replica generator with running and slewed job windows
 // ============================================================================
 
 module kg_replica
@@ -19,24 +19,24 @@ module kg_replica
     input component_state_t                     load_pilot,
     input component_state_t                     load_data,
 
-    input logic                                 reposition,
-    input logic                                 reposition_slot,
-    input logic             [CODE_LENGTH_W-1:0] reposition_chip,
-    input component_state_t                     reposition_pilot,
-    input component_state_t                     reposition_data,
+    input logic                                 load_slewed,
+    input logic             [CODE_LENGTH_W-1:0] slewed_chip,
+    input component_state_t                     slewed_pilot,
+    input component_state_t                     slewed_data,
 
-    output logic                              repositioned,
-    output logic                              repositioned_slot,
-    output logic [SLOTS-1:0]                  ready,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0] prompt_pilot_secondary,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0] prompt_data_secondary,
-    output logic [SLOTS-1:0][            5:0] chips_available,
+    output logic [SLOTS-1:0]                       ready,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]      prompt_pilot_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]      prompt_data_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]      slewed_pilot_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]      slewed_data_secondary,
+    output logic [SLOTS-1:0][    WINDOWS-1:0][5:0] chips_available,
 
     output component_state_t [SLOTS-1:0] tail_pilot,
     output component_state_t [SLOTS-1:0] tail_data,
 
     input logic                                              pass_valid,
     input logic                                              pass_slot,
+    input logic                                              pass_slew,
     input logic        [  ADVANCE_W-1:0]                     pass_advance,
     input logic        [  NUM_LANES-1:0]                     lane_enable,
     input logic        [  NUM_LANES-1:0][WINDOW_INDEX_W-1:0] lane_index,
@@ -51,7 +51,8 @@ module kg_replica
     kg_if_codemem.client codemem
 );
 
-  localparam int REQUESTERS = 4 * SLOTS;
+  localparam int FETCHES = 4;  // requesters of one window
+  localparam int REQUESTERS = FETCHES * WINDOWS * SLOTS;
   localparam int REQUESTER_W = $clog2(REQUESTERS);
   localparam int ROUTE_DEPTH = 16;
   localparam int ROUTE_W = $clog2(ROUTE_DEPTH);
@@ -65,40 +66,49 @@ module kg_replica
   localparam logic [TAPS-1:0] TAP_HAS_OFFSET = 6'b011011;
 
   // The window index and subcarrier signs of every tap are registered
-  // before the window is read. The window moves and repositions one cycle
-  // later with them, so each pass still reads the window at its own base.
-  logic                                                                    stage_slot_q;
-  modulation_e                                                             stage_modulation_q;
-  logic             [    NUM_LANES-1:0][     TAPS-1:0][WINDOW_INDEX_W-1:0] stage_index_q;
-  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_sc1_q;
-  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_sc6_q;
-  logic             [    NUM_LANES-1:0][     TAPS-1:0]                     stage_zero_q;
-  logic             [        SLOTS-1:0]                                    reposition_q;
-  logic             [        SLOTS-1:0][ADVANCE_W-1:0]                     window_advance_q;
-  logic                                                                    reposition_slot_q;
-  logic             [CODE_LENGTH_W-1:0]                                    reposition_chip_q;
-  component_state_t                                                        reposition_pilot_q;
-  component_state_t                                                        reposition_data_q;
+  // before the window is read. The window moves one cycle later with them,
+  // so each pass still reads the window at its own base. The move is kept
+  // one-hot, because it selects wide shifts in every source. A slewed pass
+  // switches its slot to the slewed window, which it reads first.
+  logic                                                         stage_slot_q;
+  logic                                                         stage_window_q;
+  modulation_e                                                  stage_modulation_q;
+  logic        [NUM_LANES-1:0][   TAPS-1:0][WINDOW_INDEX_W-1:0] stage_index_q;
+  logic        [NUM_LANES-1:0][   TAPS-1:0]                     stage_sc1_q;
+  logic        [NUM_LANES-1:0][   TAPS-1:0]                     stage_sc6_q;
+  logic        [NUM_LANES-1:0][   TAPS-1:0]                     stage_zero_q;
+  logic        [    SLOTS-1:0][WINDOWS-1:0][        SHIFTS-1:0] window_advance_q;
+  logic        [    SLOTS-1:0]                                  active_q;
+  logic        [    SLOTS-1:0]                                  slewed_used_q;
+  logic                                                         pass_window;
+
+  assign pass_window = pass_slew || active_q[pass_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      reposition_q     <= '0;
-      window_advance_q <= '0;
+      window_advance_q <= {(SLOTS * WINDOWS) {SHIFTS'(1)}};
+      active_q         <= '0;
+      slewed_used_q    <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        reposition_q[slot]     <= reposition && (reposition_slot == 1'(slot));
-        window_advance_q[slot] <= (pass_valid && (pass_slot == 1'(slot))) ? pass_advance : '0;
+        for (int window = 0; window < WINDOWS; window++) begin
+          window_advance_q[slot][window] <= (pass_valid && (pass_slot == 1'(slot)) &&
+              (pass_window == 1'(window))) ? (SHIFTS'(1) << pass_advance) : SHIFTS'(1);
+        end
+        if (load && (load_slot == 1'(slot))) begin
+          active_q[slot]      <= 1'b0;
+          slewed_used_q[slot] <= load_slewed;
+        end else if (pass_valid && pass_slew && (pass_slot == 1'(slot))) begin
+          active_q[slot] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     stage_slot_q       <= pass_slot;
+    stage_window_q     <= pass_window;
     stage_modulation_q <= modulation;
-    reposition_slot_q  <= reposition_slot;
-    reposition_chip_q  <= reposition_chip;
-    reposition_pilot_q <= reposition_pilot;
-    reposition_data_q  <= reposition_data;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         logic signed [TAP_OFFSET_W-1:0] offset;
@@ -122,61 +132,78 @@ module kg_replica
     end
   end
 
-  assign repositioned      = |reposition_q;
-  assign repositioned_slot = reposition_slot_q;
-
   // ==========================================================================
   // Windows
   // ==========================================================================
 
-  logic [SLOTS-1:0][WINDOW_CHIPS-1:0]                     pilot_window;
-  logic [SLOTS-1:0][WINDOW_CHIPS-1:0]                     data_window;
-  logic [SLOTS-1:0][             3:0]                     fetch_valid;
-  logic [SLOTS-1:0][             3:0]                     fetch_ready;
-  logic [SLOTS-1:0][             3:0][CODEMEM_ADDR_W-1:0] fetch_addr;
-  logic [SLOTS-1:0][             3:0]                     fetch_rsp_valid;
+  // Window 0 starts at the context position and window 1 at the slewed
+  // tail. The slewed window is loaded only for a job with a slew, and the
+  // job is ready once it is full and has the chips of eight passes queued.
+  logic [SLOTS-1:0][WINDOWS-1:0][WINDOW_CHIPS-1:0] pilot_window;
+  logic [SLOTS-1:0][WINDOWS-1:0][WINDOW_CHIPS-1:0] data_window;
+  logic [SLOTS-1:0][WINDOWS-1:0] window_ready;
+  logic [SLOTS-1:0][WINDOWS-1:0][SECONDARY_W-1:0] pilot_secondary;
+  logic [SLOTS-1:0][WINDOWS-1:0][SECONDARY_W-1:0] data_secondary;
+  component_state_t [SLOTS-1:0][WINDOWS-1:0] window_tail_pilot;
+  component_state_t [SLOTS-1:0][WINDOWS-1:0] window_tail_data;
+  logic [SLOTS-1:0][WINDOWS-1:0][FETCHES-1:0] fetch_valid;
+  logic [SLOTS-1:0][WINDOWS-1:0][FETCHES-1:0] fetch_ready;
+  logic [SLOTS-1:0][WINDOWS-1:0][FETCHES-1:0][CODEMEM_ADDR_W-1:0] fetch_addr;
+  logic [SLOTS-1:0][WINDOWS-1:0][FETCHES-1:0] fetch_rsp_valid;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_window
-    kg_replica_window window (
-        .clk(clk),
-        .rst_n(rst_n),
-        .clear(clear),
-        .load(load && (load_slot == 1'(slot))),
-        .load_cfg(load_cfg),
-        .load_chip(load_chip),
-        .load_pilot(load_pilot),
-        .load_data(load_data),
-        .reposition(reposition_q[slot]),
-        .reposition_chip(reposition_chip_q),
-        .reposition_pilot(reposition_pilot_q),
-        .reposition_data(reposition_data_q),
-        .ready(ready[slot]),
-        .prompt_pilot_secondary(prompt_pilot_secondary[slot]),
-        .prompt_data_secondary(prompt_data_secondary[slot]),
-        .advance(window_advance_q[slot]),
-        .pilot_window(pilot_window[slot]),
-        .data_window(data_window[slot]),
-        .chips_available(chips_available[slot]),
-        .tail_pilot(tail_pilot[slot]),
-        .tail_data(tail_data[slot]),
-        .fetch_valid(fetch_valid[slot]),
-        .fetch_ready(fetch_ready[slot]),
-        .fetch_addr(fetch_addr[slot]),
-        .fetch_rsp_valid(fetch_rsp_valid[slot]),
-        .fetch_rsp_data(codemem.rsp_rdata)
-    );
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+    for (genvar window = 0; window < WINDOWS; window++) begin : gen_window
+      logic window_load;
+
+      assign window_load = load && (load_slot == 1'(slot)) && ((window == 0) || load_slewed);
+
+      kg_replica_window window_inst (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .clear                 (clear),
+          .load                  (window_load),
+          .load_cfg              (load_cfg),
+          .load_chip             ((window == 0) ? load_chip : slewed_chip),
+          .load_pilot            ((window == 0) ? load_pilot : slewed_pilot),
+          .load_data             ((window == 0) ? load_data : slewed_data),
+          .ready                 (window_ready[slot][window]),
+          .prompt_pilot_secondary(pilot_secondary[slot][window]),
+          .prompt_data_secondary (data_secondary[slot][window]),
+          .advance               (window_advance_q[slot][window]),
+          .pilot_window          (pilot_window[slot][window]),
+          .data_window           (data_window[slot][window]),
+          .chips_available       (chips_available[slot][window]),
+          .tail_pilot            (window_tail_pilot[slot][window]),
+          .tail_data             (window_tail_data[slot][window]),
+          .fetch_valid           (fetch_valid[slot][window]),
+          .fetch_ready           (fetch_ready[slot][window]),
+          .fetch_addr            (fetch_addr[slot][window]),
+          .fetch_rsp_valid       (fetch_rsp_valid[slot][window]),
+          .fetch_rsp_data        (codemem.rsp_rdata)
+      );
+    end
+
+    assign ready[slot] = window_ready[slot][0] && (!slewed_used_q[slot] ||
+        (window_ready[slot][1] && (chips_available[slot][1] >= 6'(MEMORY_CHIPS_NEEDED))));
+    assign prompt_pilot_secondary[slot] = pilot_secondary[slot][0];
+    assign prompt_data_secondary[slot] = data_secondary[slot][0];
+    assign slewed_pilot_secondary[slot] = pilot_secondary[slot][1];
+    assign slewed_data_secondary[slot] = data_secondary[slot][1];
+    assign tail_pilot[slot] = window_tail_pilot[slot][active_q[slot]];
+    assign tail_data[slot] = window_tail_data[slot][active_q[slot]];
   end
 
   // ==========================================================================
   // Code-memory requests
   // ==========================================================================
 
-  // Fixed priority: secondary words first, then the code words. Every
-  // requester keeps at most two reads open, so none waits long.
+  // Fixed priority by requester index. Every requester keeps at most two
+  // reads open, so none waits long.
   logic [ REQUESTERS-1:0]                     request_valid;
   logic [ REQUESTERS-1:0][CODEMEM_ADDR_W-1:0] request_addr;
   logic [ REQUESTERS-1:0]                     grant;
   logic [REQUESTER_W-1:0]                     grant_index;
+  logic [ REQUESTERS-1:0]                     response_valid;
   logic                                       route_full;
   logic [ROUTE_DEPTH-1:0][   REQUESTER_W-1:0] route_q;
   logic [    ROUTE_W-1:0]                     route_write_q;
@@ -184,8 +211,8 @@ module kg_replica
   logic [      ROUTE_W:0]                     route_count_q;
   logic                                       issued;
 
-  assign request_valid = {fetch_valid[1], fetch_valid[0]};
-  assign request_addr  = {fetch_addr[1], fetch_addr[0]};
+  assign request_valid = fetch_valid;
+  assign request_addr  = fetch_addr;
   assign route_full    = (route_count_q == (ROUTE_W + 1)'(ROUTE_DEPTH));
 
   always_comb begin
@@ -203,12 +230,12 @@ module kg_replica
     end
   end
 
-  assign codemem.req_valid                = (grant != '0);
-  assign codemem.req_write                = 1'b0;
-  assign codemem.req_addr                 = request_addr[grant_index];
-  assign codemem.req_wdata                = '0;
-  assign issued                           = codemem.req_valid && codemem.req_ready;
-  assign {fetch_ready[1], fetch_ready[0]} = issued ? grant : '0;
+  assign codemem.req_valid = (grant != '0);
+  assign codemem.req_write = 1'b0;
+  assign codemem.req_addr  = request_addr[grant_index];
+  assign codemem.req_wdata = '0;
+  assign issued            = codemem.req_valid && codemem.req_ready;
+  assign fetch_ready       = issued ? grant : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,15 +260,13 @@ module kg_replica
   end
 
   always_comb begin
-    {fetch_rsp_valid[1], fetch_rsp_valid[0]} = '0;
+    response_valid = '0;
     if (codemem.rsp_valid) begin
-      for (int requester = 0; requester < REQUESTERS; requester++) begin
-        if (route_q[route_read_q] == REQUESTER_W'(requester)) begin
-          fetch_rsp_valid[requester/4][requester%4] = 1'b1;
-        end
-      end
+      response_valid[route_q[route_read_q]] = 1'b1;
     end
   end
+
+  assign fetch_rsp_valid = response_valid;
 
   // ==========================================================================
   // Tap replicas
@@ -250,8 +275,8 @@ module kg_replica
   logic [WINDOW_CHIPS-1:0] pilot_chips;
   logic [WINDOW_CHIPS-1:0] data_chips;
 
-  assign pilot_chips = pilot_window[stage_slot_q];
-  assign data_chips  = data_window[stage_slot_q];
+  assign pilot_chips = pilot_window[stage_slot_q][stage_window_q];
+  assign data_chips  = data_window[stage_slot_q][stage_window_q];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin

@@ -19,19 +19,17 @@ module kg_replica_source
     input logic      [         CODEMEM_W-1:0] secondary_word,
 
     input logic                                 load,
-    input logic                                 load_reposition,
     input logic             [CODE_LENGTH_W-1:0] start_chip,
-    input logic             [CODE_LENGTH_W-1:0] reposition_chip,
     input component_state_t                     load_state,
 
-    output logic [          3:0]                  head_value,
-    output logic [          3:0][SECONDARY_W-1:0] head_secondary,
-    output logic [          5:0]                  head_available,
-    output logic                                  head_four,
-    input  logic [ADVANCE_W-1:0]                  head_take,
+    output logic [       3:0]                  head_value,
+    output logic [       3:0][SECONDARY_W-1:0] head_secondary,
+    output logic [       5:0]                  head_available,
+    output logic                               head_four,
+    input  logic [SHIFTS-1:0]                  head_take,
 
-    input  logic             [ADVANCE_W-1:0] tail_advance,
-    output component_state_t                 tail_state,
+    input  logic             [SHIFTS-1:0] tail_advance,
+    output component_state_t              tail_state,
 
     output logic                      fetch_valid,
     input  logic                      fetch_ready,
@@ -224,8 +222,8 @@ module kg_replica_source
     head_next = head_after[STEPS];
     tail_next = tail_after[STEPS];
     for (int step = 0; step < STEPS; step++) begin
-      if (head_take == ADVANCE_W'(step)) head_next = head_after[step];
-      if (tail_advance == ADVANCE_W'(step)) tail_next = tail_after[step];
+      if (head_take[step]) head_next = head_after[step];
+      if (tail_advance[step]) tail_next = tail_after[step];
     end
   end
 
@@ -239,8 +237,6 @@ module kg_replica_source
     end
   end
 
-  // Each load chip has its own adds, and the late reposition strobe only
-  // picks one of the finished sums.
   typedef struct packed {
     logic [CODEMEM_BIT_ADDR_W-1:0] fetch_bit;
     chip_sum_t                     period_room;
@@ -257,13 +253,9 @@ module kg_replica_source
     return position;
   endfunction
 
-  position_t start_position;
-  position_t reposition_position;
   position_t load_position;
 
-  assign start_position = position_at(start_chip, length, base);
-  assign reposition_position = position_at(reposition_chip, length, base);
-  assign load_position = load_reposition ? reposition_position : start_position;
+  assign load_position = position_at(start_chip, length, base);
   assign load_to_wrap = load_position.to_wrap;
 
   assign tail_state = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
@@ -390,7 +382,9 @@ module kg_replica_source
   logic [     SEGMENTS-1:0]                    segment_last;
   logic [       UNLOAD-1:0]                    unload_bits;
   logic                                        unload_go;
-  logic [QUEUE_COUNT_W-1:0]                    take;
+  logic [       SHIFTS-1:0]                    take_select;
+  logic [       SHIFTS-1:0][QUEUE_COUNT_W-1:0] remaining;
+  logic [QUEUE_COUNT_W-1:0]                    count_next;
 
   // Both segments are shifted and sized at once, and the read index only
   // picks the results, to keep it off the wide word select.
@@ -404,7 +398,7 @@ module kg_replica_source
     end
   end
 
-  assign take = memory ? QUEUE_COUNT_W'(head_take) : '0;
+  assign take_select = memory ? head_take : SHIFTS'(1);
 
   // The chip data is picked by a one-hot copy of the read index, which
   // keeps the index fanout off the queue insert.
@@ -422,19 +416,20 @@ module kg_replica_source
   assign unload       = unload_go ? segment_unload[read_index_q] : '0;
   assign segment_done = unload_go && segment_last[read_index_q];
 
-  // The count tests of the next cycle are formed for every take and
-  // registered with the count, so the late take only picks one.
+  // The count and its tests of the next cycle are formed for every take
+  // and registered with the count, so the late one-hot take only picks one.
   assign count_sum    = count_q + unload;
 
   always_comb begin
+    count_next      = '0;
     count_four_next = 1'b0;
     count_room_next = 1'b0;
-    for (int step = 0; step < 2 ** ADVANCE_W; step++) begin
-      logic [QUEUE_COUNT_W-1:0] remaining;
-      remaining = count_sum - QUEUE_COUNT_W'(step);
-      if (take == QUEUE_COUNT_W'(step)) begin
-        count_four_next = (remaining >= QUEUE_COUNT_W'(STEPS));
-        count_room_next = (remaining <= QUEUE_COUNT_W'(QUEUE - UNLOAD));
+    for (int step = 0; step < SHIFTS; step++) begin
+      remaining[step] = count_sum - QUEUE_COUNT_W'(step);
+      if (take_select[step]) begin
+        count_next      = count_next | remaining[step];
+        count_four_next = count_four_next || (remaining[step] >= QUEUE_COUNT_W'(STEPS));
+        count_room_next = count_room_next || (remaining[step] <= QUEUE_COUNT_W'(QUEUE - UNLOAD));
       end
     end
   end
@@ -446,7 +441,7 @@ module kg_replica_source
       count_four_q <= 1'b0;
       count_room_q <= 1'b1;
     end else begin
-      count_q      <= count_sum - take;
+      count_q      <= count_next;
       count_four_q <= count_four_next;
       count_room_q <= count_room_next;
     end
@@ -461,7 +456,11 @@ module kg_replica_source
   assign merged = held | (QUEUE'(unload_bits) << count_q);
 
   always_ff @(posedge clk) begin
-    queue_q <= merged >> take;
+    for (int step = 0; step < SHIFTS; step++) begin
+      if (take_select[step]) begin
+        queue_q <= merged >> step;
+      end
+    end
   end
 
   // ==========================================================================

@@ -16,16 +16,11 @@ module kg_replica_window
     input component_state_t                     load_pilot,
     input component_state_t                     load_data,
 
-    input logic                                 reposition,
-    input logic             [CODE_LENGTH_W-1:0] reposition_chip,
-    input component_state_t                     reposition_pilot,
-    input component_state_t                     reposition_data,
-
     output logic                   ready,
     output logic [SECONDARY_W-1:0] prompt_pilot_secondary,
     output logic [SECONDARY_W-1:0] prompt_data_secondary,
 
-    input  logic [   ADVANCE_W-1:0] advance,
+    input  logic [      SHIFTS-1:0] advance,
     output logic [WINDOW_CHIPS-1:0] pilot_window,
     output logic [WINDOW_CHIPS-1:0] data_window,
     output logic [             5:0] chips_available,
@@ -71,7 +66,8 @@ module kg_replica_window
   component_state_t                     start_data_q;
   logic                                 source_load;
   logic             [       FILL_W-1:0] filled_q;
-  logic             [              2:0] shift;
+  logic             [       SHIFTS-1:0] shift;
+  logic                                 fill_go;
   logic             [              2:0] secondary_outstanding_q;
 
   assign data_memory = cfg_q.data.memory && cfg_q.data_enable;
@@ -86,10 +82,6 @@ module kg_replica_window
       start_chip_q  <= load_chip;
       start_pilot_q <= load_pilot;
       start_data_q  <= load_data;
-    end else if (reposition) begin
-      start_chip_q  <= reposition_chip;
-      start_pilot_q <= reposition_pilot;
-      start_data_q  <= reposition_data;
     end
   end
 
@@ -149,8 +141,7 @@ module kg_replica_window
   // Window state
   // ==========================================================================
 
-  assign source_load = ((state_q == WINDOW_SECONDARY) && (secondary_arrived_q == 2'b11)) ||
-      (reposition && !load);
+  assign source_load = (state_q == WINDOW_SECONDARY) && (secondary_arrived_q == 2'b11);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -159,7 +150,7 @@ module kg_replica_window
       state_q <= WINDOW_SECONDARY;
     end else if (source_load) begin
       state_q <= WINDOW_FILL;
-    end else if ((state_q == WINDOW_FILL) && (filled_q + FILL_W'(shift) == FILL_W'(WINDOW_CHIPS))) begin
+    end else if (fill_go && (filled_q == FILL_W'(WINDOW_CHIPS - 4))) begin
       state_q <= WINDOW_READY;
     end
   end
@@ -170,16 +161,15 @@ module kg_replica_window
   // Sources
   // ==========================================================================
 
-  logic [          3:0]                  pilot_value;
-  logic [          3:0]                  data_value;
-  logic [          3:0][SECONDARY_W-1:0] pilot_secondary;
-  logic [          3:0][SECONDARY_W-1:0] data_secondary;
-  logic [          5:0]                  pilot_available;
-  logic [          5:0]                  data_available;
-  logic                                  pilot_four;
-  logic                                  data_four;
-  logic [ADVANCE_W-1:0]                  take;
-  logic [ADVANCE_W-1:0]                  tail_advance;
+  logic [       3:0]                  pilot_value;
+  logic [       3:0]                  data_value;
+  logic [       3:0][SECONDARY_W-1:0] pilot_secondary;
+  logic [       3:0][SECONDARY_W-1:0] data_secondary;
+  logic [       5:0]                  pilot_available;
+  logic [       5:0]                  data_available;
+  logic                               pilot_four;
+  logic                               data_four;
+  logic [SHIFTS-1:0]                  tail_advance;
 
   kg_replica_source pilot_source (
       .clk             (clk),
@@ -193,15 +183,13 @@ module kg_replica_window
       .base            (cfg_q.pilot.base),
       .secondary_word  (pilot_secondary_q),
       .load            (source_load),
-      .load_reposition (reposition),
       .start_chip      (start_chip_q),
-      .reposition_chip (reposition_chip),
-      .load_state      (reposition ? reposition_pilot : start_pilot_q),
+      .load_state      (start_pilot_q),
       .head_value      (pilot_value),
       .head_secondary  (pilot_secondary),
       .head_available  (pilot_available),
       .head_four       (pilot_four),
-      .head_take       (take),
+      .head_take       (shift),
       .tail_advance    (tail_advance),
       .tail_state      (tail_pilot),
       .fetch_valid     (fetch_valid[FETCH_PILOT_CODE]),
@@ -223,15 +211,13 @@ module kg_replica_window
       .base            (cfg_q.data.base),
       .secondary_word  (data_secondary_q),
       .load            (source_load),
-      .load_reposition (reposition),
       .start_chip      (start_chip_q),
-      .reposition_chip (reposition_chip),
-      .load_state      (reposition ? reposition_data : start_data_q),
+      .load_state      (start_data_q),
       .head_value      (data_value),
       .head_secondary  (data_secondary),
       .head_available  (data_available),
       .head_four       (data_four),
-      .head_take       (take),
+      .head_take       (shift),
       .tail_advance    (tail_advance),
       .tail_state      (tail_data),
       .fetch_valid     (fetch_valid[FETCH_DATA_CODE]),
@@ -251,45 +237,62 @@ module kg_replica_window
   // index 0, and during the fill the 17th chip in is the prompt chip.
   // The fill moves four chips or none, so the step never depends on how
   // many chips a memory source holds beyond four.
+
+  // The one-hot shift goes to the sources without a gate for the loads,
+  // which keeps it short. A window is not filling when it is loaded, its
+  // slot then has no pass, and the sources restart after the secondary reads.
+  assign fill_go = (state_q == WINDOW_FILL) && pilot_four && data_four;
+
   always_comb begin
-    shift = '0;
-    if (state_q == WINDOW_FILL) begin
-      if (pilot_four && data_four) begin
-        shift = 3'd4;
-      end
+    shift = SHIFTS'(1);
+    if (fill_go) begin
+      shift = SHIFTS'(1) << 4;
     end else if (state_q == WINDOW_READY) begin
       shift = advance;
     end
   end
 
-  assign take         = (source_load || load) ? '0 : shift;
-  assign tail_advance = (state_q == WINDOW_READY) ? advance : '0;
+  assign tail_advance = (state_q == WINDOW_READY) ? advance : SHIFTS'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || load || source_load) begin
       filled_q <= '0;
-    end else if (state_q == WINDOW_FILL) begin
-      filled_q <= filled_q + FILL_W'(shift);
+    end else if (fill_go) begin
+      filled_q <= filled_q + FILL_W'(4);
+    end
+  end
+
+  logic [SHIFTS-1:0][WINDOW_CHIPS-1:0] pilot_shifted;
+  logic [SHIFTS-1:0][WINDOW_CHIPS-1:0] data_shifted;
+
+  always_comb begin
+    pilot_shifted[0] = pilot_window;
+    data_shifted[0]  = data_window;
+    for (int chips = 1; chips < SHIFTS; chips++) begin
+      pilot_shifted[chips] = pilot_window >> chips;
+      data_shifted[chips]  = data_window >> chips;
+      for (int step = 0; step < chips; step++) begin
+        pilot_shifted[chips][WINDOW_CHIPS-chips+step] = pilot_value[step];
+        data_shifted[chips][WINDOW_CHIPS-chips+step]  = data_value[step];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!(load || source_load)) begin
-      pilot_window <= pilot_window >> shift;
-      data_window  <= data_window >> shift;
-      for (int step = 0; step < 4; step++) begin
-        if (3'(step) < shift) begin
-          pilot_window[WINDOW_CHIPS-32'(shift)+step] <= pilot_value[step];
-          data_window[WINDOW_CHIPS-32'(shift)+step]  <= data_value[step];
+      for (int chips = 0; chips < SHIFTS; chips++) begin
+        if (shift[chips]) begin
+          pilot_window <= pilot_shifted[chips];
+          data_window  <= data_shifted[chips];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == WINDOW_FILL) begin
+    if (fill_go) begin
       for (int step = 0; step < 4; step++) begin
-        if ((3'(step) < shift) && (filled_q + FILL_W'(step) == FILL_W'(REPLICA_BACK_CHIPS))) begin
+        if (filled_q + FILL_W'(step) == FILL_W'(REPLICA_BACK_CHIPS)) begin
           prompt_pilot_secondary <= pilot_secondary[step];
           prompt_data_secondary  <= data_secondary[step];
         end

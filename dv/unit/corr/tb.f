@@ -4,5 +4,6 @@
 -f rtl/common/checkers/checkers.f
 -f rtl/corr/corr.f
 -f rtl/replica/replica.f
+-f rtl/replica/replica_checkers.f
 -f rtl/corr/corr_checkers.f
 dv/unit/corr/tb_corr.sv

@@ -143,6 +143,10 @@ module tb_corr;
   bit debug = 1'b0;
   int seed = 1;
 
+  // Full code rate and slews whose fraction is at least 5/8 chip, so that a
+  // slew at an epoch end can carry the code a chip further
+  bit fast_code = 1'b0;
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= 200) $error("%0d: %s", cycle, message);
@@ -382,7 +386,7 @@ module tb_corr;
     period = random_range(0, periods - 1);
     chip = random_range(0, length - 1);
     secondary = random_range(0, ((pilot_ls < data_ls) ? pilot_ls : data_ls) - 1);
-    code_rate = $urandom_range(max_rate / 2, max_rate);
+    code_rate = fast_code ? max_rate : $urandom_range(max_rate / 2, max_rate);
     fraction = $urandom();
     if (block_end) begin
       n0        = (base_block + random_range(0, 1)) * BLOCK_SAMPLES;
@@ -400,8 +404,8 @@ module tb_corr;
     for (int epoch = e0; epoch < e0 + 24; epoch++) begin
       if ($urandom_range(0, 4) == 0) begin
         cref_command(ch, epoch, CMD_CODE_RATE,
-                     block_end ? longint'(max_rate) : longint'($urandom_range(max_rate / 2, max_rate
-                     )));
+                     (block_end || fast_code) ? longint'(max_rate) : longint'($urandom_range(
+                     max_rate / 2, max_rate)));
       end
       if ($urandom_range(0, 4) == 0) begin
         cref_command(ch, epoch, CMD_CARRIER_RATE, longint'(int'($urandom()) >>> 3));
@@ -424,6 +428,7 @@ module tb_corr;
           2: value = random_range(-span, span);
           default: value = 256 * length * random_range(-3, 3) + random_range(-300, 300);
         endcase
+        if (fast_code) value = (value & ~255) | random_range(160, 255);
         cref_command(ch, epoch, CMD_SLEW, longint'(value));
       end
     end
@@ -894,6 +899,7 @@ module tb_corr;
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("seed=%d", seed));
     debug = $test$plusargs("debug");
+    fast_code = $test$plusargs("fast_code");
     void'($urandom(seed));
     cref_seed(seed);
     foreach (boundary_lanes[lane]) begin

@@ -1,0 +1,19 @@
+// ============================================================================
+// kg_replica_binds.sv : checker binding for the replica generator
+// ============================================================================
+
+bind kg_replica_source kg_replica_checker #(
+    .SEGMENTS(SEGMENTS),
+    .COUNT_W (QUEUE_COUNT_W),
+    .SHIFTS  (SHIFTS)
+) replica_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .load       (load),
+    .memory     (memory && active_q),
+    .read_index (read_index_q),
+    .read_select(read_select_q),
+    .count      (count_q),
+    .take_select(take_select)
+);

@@ -1,0 +1,2 @@
+rtl/replica/kg_replica_checker.sv
+rtl/replica/kg_replica_binds.sv
