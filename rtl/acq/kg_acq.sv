@@ -51,6 +51,104 @@ module kg_acq
   localparam int RESULT_DEPTH = 5;
 
   // ==========================================================================
+  // Reset and clear fan-out
+  // ==========================================================================
+
+  // Every group of the engine takes the core reset one cycle late from a
+  // copy of its own, so no flop drives the reset of the whole engine. The
+  // ports are held quiet from the first cycle of a reset until that copy has
+  // cleared the logic behind them, one cycle after the release.
+  localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
+  localparam int GROUP_DOPPLER = 0;
+  localparam int GROUP_REPLICA = 1;
+  localparam int GROUP_SPECTRUM = 2;
+  localparam int GROUP_BUILD = 3;
+  localparam int GROUP_POWER = 4;
+  localparam int GROUP_ACCUM = 5;
+  localparam int GROUP_PEAK = 6;
+  localparam int GROUP_FORWARD = 7;
+  localparam int GROUP_INVERSE = GROUP_FORWARD + FFT_GROUPS;
+  localparam int PATH_GROUPS = GROUP_INVERSE + FFT_GROUPS;
+  localparam int GROUP_GATE = PATH_GROUPS;
+  localparam int GROUP_CONTROL = PATH_GROUPS + 1;
+  localparam int GROUP_CACHE = PATH_GROUPS + 2;
+  localparam int GROUPS = PATH_GROUPS + 3;
+
+  logic [GROUPS-1:0] reset_q;
+  logic [GROUPS-1:0] group_rst_n;
+  logic              quiet;
+
+  kg_clear_tree #(
+      .COPIES(GROUPS)
+  ) u_reset_tree (
+      .clk    (clk),
+      .clear  (!rst_n),
+      .clear_q(reset_q)
+  );
+
+  assign group_rst_n = ~reset_q;
+  assign quiet       = !rst_n || reset_q[GROUP_GATE];
+
+  // The search path is cleared from copies of path_clear_next, which lands
+  // them in the cycle of path_clear itself.
+  logic                   path_clear_next;
+  logic [PATH_GROUPS-1:0] path_clear_q;
+
+  kg_clear_tree #(
+      .COPIES(PATH_GROUPS)
+  ) u_path_clear_tree (
+      .clk    (clk),
+      .clear  (path_clear_next),
+      .clear_q(path_clear_q)
+  );
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  // Transfers are held off while the logic behind a port clears. Responses
+  // pass straight through, because the logic that asked for them is in
+  // reset and drops them.
+  kg_if_ring_read ring_inner ();
+  kg_if_codemem codemem_inner ();
+  kg_if_record #(.BEATS(SNAPSHOT_BEATS)) snapshot_records_inner ();
+  kg_if_record #(.BEATS(RECORD_BEATS)) acq_records_inner ();
+
+  acq_status_t status_inner;
+  logic        job_done_inner;
+  logic        snapshot_load_ready_inner;
+  logic        load_start_inner;
+
+  assign ring.req_valid               = ring_inner.req_valid && !quiet;
+  assign ring.req_band                = ring_inner.req_band;
+  assign ring.req_word                = ring_inner.req_word;
+  assign ring_inner.req_ready         = ring.req_ready && !quiet;
+  assign ring_inner.rsp_valid         = ring.rsp_valid;
+  assign ring_inner.rsp_data          = ring.rsp_data;
+
+  assign codemem.req_valid            = codemem_inner.req_valid && !quiet;
+  assign codemem.req_write            = codemem_inner.req_write;
+  assign codemem.req_addr             = codemem_inner.req_addr;
+  assign codemem.req_wdata            = codemem_inner.req_wdata;
+  assign codemem_inner.req_ready      = codemem.req_ready && !quiet;
+  assign codemem_inner.rsp_valid      = codemem.rsp_valid;
+  assign codemem_inner.rsp_rdata      = codemem.rsp_rdata;
+
+  assign snapshot_records.valid       = snapshot_records_inner.valid && !quiet;
+  assign snapshot_records.data        = snapshot_records_inner.data;
+  assign snapshot_records_inner.ready = snapshot_records.ready && !quiet;
+
+  assign acq_records.valid            = acq_records_inner.valid && !quiet;
+  assign acq_records.data             = acq_records_inner.data;
+  assign acq_records_inner.ready      = acq_records.ready && !quiet;
+
+  // Every status field resets to zero
+  assign status                       = quiet ? '0 : status_inner;
+  assign job_done                     = job_done_inner && !quiet;
+  assign snapshot_load_ready          = snapshot_load_ready_inner && !quiet;
+  assign load_start                   = load_start_inner && !quiet;
+
+  // ==========================================================================
   // Jobs, capture, snapshot and records
   // ==========================================================================
 
@@ -81,34 +179,35 @@ module kg_acq
       .RESULT_DEPTH  (RESULT_DEPTH)
   ) u_control_path (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (group_rst_n[GROUP_CONTROL]),
       .cfg                (cfg),
       .start              (start),
       .abort_job          (abort_job),
       .doppler_list       (doppler_list),
-      .status             (status),
-      .job_done           (job_done),
+      .status             (status_inner),
+      .job_done           (job_done_inner),
       .job                (job),
       .timebase           (timebase),
-      .ring               (ring),
+      .ring               (ring_inner),
       .ring_status        (ring_status),
       .raw                (raw),
       .snapshot_load_valid(snapshot_load_valid),
-      .snapshot_load_ready(snapshot_load_ready),
+      .snapshot_load_ready(snapshot_load_ready_inner),
       .snapshot_load_word (snapshot_load_word),
       .snapshot_load_data (snapshot_load_data),
-      .load_start         (load_start),
+      .load_start         (load_start_inner),
       .load_cfg           (load_cfg),
       .load_busy          (load_busy),
       .load_error         (load_error),
-      .snapshot_records   (snapshot_records),
-      .acq_records        (acq_records),
+      .snapshot_records   (snapshot_records_inner),
+      .acq_records        (acq_records_inner),
       .frames             (stream),
       .doppler            (doppler),
       .search_start       (search_start),
       .build_start        (build_start),
       .build_cancel       (build_cancel),
       .path_clear         (path_clear),
+      .path_clear_next    (path_clear_next),
       .path_idle          (path_idle),
       .path_draining      (path_draining),
       .slot_check         (slot_check),
@@ -147,7 +246,7 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_cache (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (group_rst_n[GROUP_CACHE]),
       .slot          (job.cache_slot),
       .size_log2     (job.size_log2),
       .slot_exists   (slot_exists),
@@ -170,7 +269,7 @@ module kg_acq
   logic [CHECK_W-1:0] check_count_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset_q[GROUP_CACHE]) begin
       check_count_q <= '0;
     end else if (slot_check) begin
       check_count_q <= CHECK_W'(CHECK_DELAY);
@@ -185,7 +284,7 @@ module kg_acq
 
   // Path modes
   always_ff @(posedge clk) begin
-    if (!rst_n || path_clear) begin
+    if (reset_q[GROUP_CACHE] || path_clear) begin
       build_active_q  <= 1'b0;
       search_active_q <= 1'b0;
     end else begin
@@ -212,8 +311,8 @@ module kg_acq
 
   kg_acq_doppler u_doppler (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (path_clear),
+      .rst_n    (group_rst_n[GROUP_DOPPLER]),
+      .clear    (path_clear_q[GROUP_DOPPLER]),
       .frequency(doppler),
       .samples  (stream),
       .mixed    (mixed)
@@ -223,15 +322,15 @@ module kg_acq
 
   kg_acq_replica u_replica (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (path_clear),
+      .rst_n    (group_rst_n[GROUP_REPLICA]),
+      .clear    (path_clear_q[GROUP_REPLICA]),
       .code     (job.code[6:0]),
       .size_log2(job.size_log2),
       .code_fits(code_fits),
       .start    (build_start),
       .busy     (replica_busy),
       .replica  (replica),
-      .codemem  (codemem)
+      .codemem  (codemem_inner)
   );
 
   // Forward transform input, from the replica during a build
@@ -260,8 +359,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_forward (
       .clk  (clk),
-      .rst_n(rst_n),
-      .clear(path_clear),
+      .group_rst_n(group_rst_n[GROUP_FORWARD+:FFT_GROUPS]),
+      .group_clear(path_clear_q[GROUP_FORWARD+:FFT_GROUPS]),
       .in   (forward_in),
       .out  (spectrum),
       .idle (forward_idle)
@@ -271,8 +370,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_spectrum (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (path_clear),
+      .rst_n        (group_rst_n[GROUP_SPECTRUM]),
+      .clear        (path_clear_q[GROUP_SPECTRUM]),
       .enable       (search_active_q),
       .slot_base    (slot_base),
       .slot_exponent(slot_exponent),
@@ -287,8 +386,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_spectrum_build (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (path_clear),
+      .rst_n        (group_rst_n[GROUP_BUILD]),
+      .clear        (path_clear_q[GROUP_BUILD]),
       .start        (build_start),
       .slot_base    (slot_base),
       .spectrum     (spectrum),
@@ -304,8 +403,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_inverse (
       .clk  (clk),
-      .rst_n(rst_n),
-      .clear(path_clear),
+      .group_rst_n(group_rst_n[GROUP_INVERSE+:FFT_GROUPS]),
+      .group_clear(path_clear_q[GROUP_INVERSE+:FFT_GROUPS]),
       .in   (product),
       .out  (correlation),
       .idle (inverse_idle)
@@ -328,8 +427,8 @@ module kg_acq
 
   kg_acq_power u_power (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (path_clear),
+      .rst_n        (group_rst_n[GROUP_POWER]),
+      .clear        (path_clear_q[GROUP_POWER]),
       .frame        (correlation),
       .out_valid    (power_valid),
       .out_first    (power_first),
@@ -344,8 +443,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_accum (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (path_clear),
+      .rst_n       (group_rst_n[GROUP_ACCUM]),
+      .clear       (path_clear_q[GROUP_ACCUM]),
       .start       (search_start),
       .size_log2   (job.size_log2),
       .block_count (job.blocks),
@@ -366,8 +465,8 @@ module kg_acq
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_peak (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (path_clear),
+      .rst_n        (group_rst_n[GROUP_PEAK]),
+      .clear        (path_clear_q[GROUP_PEAK]),
       .start        (search_start),
       .size_log2    (job.size_log2),
       .window       (job.window),

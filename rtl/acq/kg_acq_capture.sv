@@ -44,6 +44,8 @@ module kg_acq_capture
   localparam int READY_W = 4;
   localparam int PACE_CYCLES = LANES_PER_WORD;
   localparam int HALF_INDEX_W = BLOCK_INDEX_W / 2;
+  localparam int BLOCK_PART_W = 18;
+  localparam int BLOCK_PARTS = BLOCK_INDEX_W / BLOCK_PART_W;
   localparam int FIRST_INDEX_W = HALF_INDEX_W / 2 + 1;
   localparam int SECOND_INDEX_W = HALF_INDEX_W - FIRST_INDEX_W;
   localparam int RAW_MIDPOINT = 15;
@@ -276,15 +278,41 @@ module kg_acq_capture
   end
 
   // First block and block advance
-  // The increment is split in halves, the upper half taking its carry from
-  // a compare of the lower half, so that no carry runs the full width.
+  // The index advances in parts, each taking the carry of the part below one
+  // cycle late, so that no carry runs more than one part. The upper parts
+  // settle two cycles after a pass. The next end-of-block check reads them
+  // a whole block later, and ring requests use the lowest part only.
+  logic [BLOCK_PARTS-1:1] block_carry_q;
+
+  if (BLOCK_INDEX_W != BLOCK_PARTS * BLOCK_PART_W) begin : gen_part_check
+    $error("kg_acq_capture: the block index does not split into whole parts");
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == STATE_WAIT_FIRST) begin
+      block_carry_q <= '0;
+    end else begin
+      block_carry_q[1] <= check_pass && (&block_q[BLOCK_PART_W-1:0]);
+      for (int part = 2; part < BLOCK_PARTS; part++) begin
+        block_carry_q[part] <= block_carry_q[part-1] &&
+            (&block_q[(part-1)*BLOCK_PART_W+:BLOCK_PART_W]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == STATE_WAIT_FIRST) begin
       block_q <= band_newest;
-    end else if (check_pass) begin
-      block_q[HALF_INDEX_W-1:0] <= block_q[HALF_INDEX_W-1:0] + 1'b1;
-      block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] <= block_q[BLOCK_INDEX_W-1:HALF_INDEX_W] +
-          (BLOCK_INDEX_W - HALF_INDEX_W)'(block_q[HALF_INDEX_W-1:0] == '1);
+    end else begin
+      if (check_pass) begin
+        block_q[BLOCK_PART_W-1:0] <= block_q[BLOCK_PART_W-1:0] + 1'b1;
+      end
+      for (int part = 1; part < BLOCK_PARTS; part++) begin
+        if (block_carry_q[part]) begin
+          block_q[part*BLOCK_PART_W+:BLOCK_PART_W] <=
+              block_q[part*BLOCK_PART_W+:BLOCK_PART_W] + 1'b1;
+        end
+      end
     end
   end
 

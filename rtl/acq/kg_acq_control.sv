@@ -48,6 +48,7 @@ module kg_acq_control
     output logic stream_stop,
     output logic path_draining,
     output logic path_clear,
+    output logic path_clear_next,
     input  logic path_idle,
     output logic slot_check,
     input  logic slot_check_done,
@@ -148,11 +149,29 @@ module kg_acq_control
   acq_status_e stopping_status;
   logic        search_like;
 
+  // Abort and restart are registered before the stop logic, which fans out
+  // over the capture and snapshot datapaths. A request counts only if it
+  // came while the job could still be stopped, so that START and ABORT
+  // written together on an idle engine start the job.
+  logic        abort_request_q;
+  logic        restart_request_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_request_q   <= 1'b0;
+      restart_request_q <= 1'b0;
+    end else begin
+      abort_request_q   <= abort_job && busy_q && state_q != STATE_FINAL;
+      restart_request_q <= restart && busy_q && state_q != STATE_FINAL;
+    end
+  end
+
   // A restart outranks an abort in the same cycle or pending from before
   assign search_like = job_q.job == ACQ_JOB_SEARCH || job_q.job == ACQ_JOB_SPECTRUM;
-  assign stop_event = busy_q && state_q != STATE_FINAL && (abort_job || restart);
+  assign stop_event = busy_q && state_q != STATE_FINAL && (abort_request_q || restart_request_q);
   assign stopping = stop_q || stop_event;
-  assign stopping_status = (restart || (stop_q && stop_status_q == ACQ_STATUS_TIMEBASE)) ?
+  assign stopping_status =
+      (restart_request_q || (stop_q && stop_status_q == ACQ_STATUS_TIMEBASE)) ?
       ACQ_STATUS_TIMEBASE : ACQ_STATUS_ABORTED;
 
   always_ff @(posedge clk) begin
@@ -401,6 +420,11 @@ module kg_acq_control
   assign stream_stop = state_q == STATE_SEARCH && stopping;
   assign path_draining = state_q == STATE_DRAIN;
   assign path_clear = state_q == STATE_DRAIN && drain_count_q == DRAIN_W'(DRAIN_CYCLES);
+
+  // The same clear one cycle ahead, for registered copies that reach the
+  // search path in the cycle of path_clear
+  assign path_clear_next = rst_n && state_q == STATE_DRAIN && path_idle &&
+      drain_count_q == DRAIN_W'(DRAIN_CYCLES - 1);
 
   assign load_start = state_q == STATE_LOAD_RISE && !load_busy;
   assign load_cfg.address = job_q.address;

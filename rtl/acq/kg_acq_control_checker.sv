@@ -37,12 +37,21 @@ module kg_acq_control_checker
     input logic load_busy,
     input logic search_start,
     input logic build_start,
-    input logic path_clear
+    input logic path_clear,
+    input logic path_clear_next
 );
 
   // ==========================================================================
   // Reset
   // ==========================================================================
+
+  // The early clear drives registered copies, which must land exactly on
+  // the clear itself
+  a_clear_next :
+  assert property (@(posedge clk) path_clear_next |=> path_clear);
+
+  a_clear_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) path_clear |-> $past(path_clear_next));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> !busy && !acq_valid && !snapshot_valid && !frame_valid);
@@ -116,8 +125,22 @@ module kg_acq_control_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    !frame_valid ##1 frame_valid |-> frame_first);
 
+  // The drain waits for an idle path, so an abort in mid-frame shows as a
+  // clear with the frame left open.
+  logic frame_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || path_clear) begin
+      frame_open_q <= 1'b0;
+    end else if (frame_valid && frame_last) begin
+      frame_open_q <= 1'b0;
+    end else if (frame_valid && frame_first) begin
+      frame_open_q <= 1'b1;
+    end
+  end
+
   c_abort_search :
-  cover property (@(posedge clk) disable iff (!rst_n) path_clear && frame_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) path_clear && frame_open_q);
 
   c_record_stall :
   cover property (@(posedge clk) disable iff (!rst_n) acq_valid && !acq_ready);

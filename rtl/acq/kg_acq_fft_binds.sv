@@ -6,8 +6,8 @@ bind kg_acq_fft_forward kg_acq_fft_checker #(
     .FFT_MAX_POINTS(FFT_MAX_POINTS)
 ) u_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
-    .clear        (clear),
+    .rst_n        (group_rst_n[0]),
+    .clear        (group_clear[0]),
     .idle         (idle),
     .in_valid     (in.valid),
     .in_first     (in.first),
@@ -29,8 +29,8 @@ bind kg_acq_fft_inverse kg_acq_fft_checker #(
     .FFT_MAX_POINTS(FFT_MAX_POINTS)
 ) u_checker (
     .clk          (clk),
-    .rst_n        (rst_n),
-    .clear        (clear),
+    .rst_n        (group_rst_n[0]),
+    .clear        (group_clear[0]),
     .idle         (idle),
     .in_valid     (in.valid),
     .in_first     (in.first),

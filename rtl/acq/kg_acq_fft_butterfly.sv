@@ -88,9 +88,14 @@ module kg_acq_fft_butterfly
 
   // The mode of a frame is set from the tag at the input register, so that
   // it and the delay enable are registers. The enable fans out to every
-  // pointer, input register and row of the delay line.
-  logic                  active_next;
-  logic                  enable_q;
+  // pointer, input register and row of the delay line, so it is registered
+  // once per group of the line. The copies carry dont_touch so that
+  // synthesis keeps them apart.
+  localparam int ENABLE_COPIES = kg_acq_fft_pkg::delay_groups(DELAY);
+
+  logic                     active_next;
+  (* dont_touch = "true" *)
+  logic [ENABLE_COPIES-1:0] enable_q;
 
   assign active_next = (!clear && in_tag.valid && in_tag.first) ?
       (in_tag.size_log2 >= ACQ_SIZE_W'(ACTIVE_MIN_LOG2)) : active_q;
@@ -102,10 +107,10 @@ module kg_acq_fft_butterfly
     if (!rst_n) begin
       position_q <= '0;
       active_q   <= 1'b0;
-      enable_q   <= 1'b0;
+      enable_q   <= '0;
     end else begin
       active_q <= active_next;
-      enable_q <= run_next && active_next;
+      enable_q <= {ENABLE_COPIES{run_next && active_next}};
       if (stage_tag.valid) begin
         position_q <= position + 1'b1;
       end

@@ -3,14 +3,15 @@
 // ============================================================================
 
 module kg_acq_fft_delay #(
-    parameter int DEPTH = 8,
-    parameter int WIDTH = 64
+    parameter int DEPTH  = 8,
+    parameter int WIDTH  = 64,
+    parameter int COPIES = kg_acq_fft_pkg::delay_groups(DEPTH)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             enable,
-    input  logic [WIDTH-1:0] in_data,
-    output logic [WIDTH-1:0] out_data
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [COPIES-1:0] enable,
+    input  logic [ WIDTH-1:0] in_data,
+    output logic [ WIDTH-1:0] out_data
 );
 
   localparam int RAM_MIN_DEPTH = 8;
@@ -24,7 +25,7 @@ module kg_acq_fft_delay #(
     logic [WIDTH-1:0] chain_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (enable) begin
+      if (enable[0]) begin
         chain_q[0] <= in_data;
         for (int i = 1; i < DEPTH; i++) begin
           chain_q[i] <= chain_q[i-1];
@@ -50,11 +51,15 @@ module kg_acq_fft_delay #(
     // the input register. The copies carry dont_touch so that synthesis keeps
     // them apart, as one flop would otherwise drive the pins of every macro.
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam int GROUP_DEPTH_MAX = 1024;
+    localparam int GROUP_DEPTH_MAX = kg_acq_fft_pkg::DELAY_GROUP_DEPTH;
     localparam int GROUP_DEPTH = (DEPTH > GROUP_DEPTH_MAX) ? GROUP_DEPTH_MAX : DEPTH;
     localparam int GROUP_ADDR_W = $clog2(GROUP_DEPTH);
     localparam int GROUPS = DEPTH / GROUP_DEPTH;
     localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+    if (COPIES != GROUPS) begin : gen_copies_check
+      $error("kg_acq_fft_delay: COPIES must match the groups of the line");
+    end
 
     // The input register, the RAM read and the output register take three
     // cycles of the delay, so the read runs three words ahead of the write.
@@ -74,24 +79,26 @@ module kg_acq_fft_delay #(
         if (!rst_n) begin
           write_pointer_q <= '0;
           read_pointer_q  <= ADDR_W'(READ_AHEAD);
-        end else if (enable) begin
+        end else if (enable[group]) begin
           write_pointer_q <= write_pointer_q + 1'b1;
           read_pointer_q  <= read_pointer_q + 1'b1;
         end
       end
 
       always_ff @(posedge clk) begin
-        if (enable) begin
+        if (enable[group]) begin
           in_q <= in_data;
         end
       end
 
       if (GROUPS > 1) begin : gen_select
-        assign write_here = enable && (write_pointer_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_W'(group));
-        assign read_here  = enable && (read_pointer_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_W'(group));
+        assign write_here = enable[group] &&
+            (write_pointer_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_W'(group));
+        assign read_here = enable[group] &&
+            (read_pointer_q[ADDR_W-1:GROUP_ADDR_W] == GROUP_W'(group));
       end else begin : gen_whole
-        assign write_here = enable;
-        assign read_here  = enable;
+        assign write_here = enable[group];
+        assign read_here  = enable[group];
       end
 
       kg_ram_1r1w #(
@@ -115,19 +122,19 @@ module kg_acq_fft_delay #(
       logic [GROUP_W-1:0] read_group_q;
 
       always_ff @(posedge clk) begin
-        if (enable) begin
+        if (enable[0]) begin
           read_group_q <= gen_group[0].read_pointer_q[ADDR_W-1:GROUP_ADDR_W];
         end
       end
 
       always_ff @(posedge clk) begin
-        if (enable) begin
+        if (enable[0]) begin
           out_q <= group_read_data[read_group_q];
         end
       end
     end else begin : gen_single_read
       always_ff @(posedge clk) begin
-        if (enable) begin
+        if (enable[0]) begin
           out_q <= group_read_data[0];
         end
       end

@@ -6,14 +6,15 @@ module kg_acq_fft_forward
   import kg_pkg::*;
   import kg_acq_fft_pkg::*;
 #(
-    parameter int FFT_MAX_POINTS = 16384
+    parameter int FFT_MAX_POINTS = 16384,
+    parameter int GROUPS         = clear_groups(FFT_MAX_POINTS)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  clear,
-           kg_if_acq_frame.sink   in,
-           kg_if_acq_frame.source out,
-    output logic                  idle
+    input  logic                               clk,
+    input  logic                  [GROUPS-1:0] group_rst_n,
+    input  logic                  [GROUPS-1:0] group_clear,
+           kg_if_acq_frame.sink                in,
+           kg_if_acq_frame.source              out,
+    output logic                               idle
 );
 
   localparam int LOG2_MAX = $clog2(FFT_MAX_POINTS);
@@ -24,6 +25,15 @@ module kg_acq_fft_forward
   begin : gen_size_check
     $error("kg_acq_fft_forward: FFT_MAX_POINTS must be 4096, 8192 or 16384");
   end
+
+  if (GROUPS != clear_groups(FFT_MAX_POINTS)) begin : gen_group_check
+    $error("kg_acq_fft_forward: GROUPS does not match FFT_MAX_POINTS");
+  end
+
+  // Reset and clear copies: the entry, then one per pair, then the cross
+  // stage
+  localparam int ENTRY_GROUP = 0;
+  localparam int CROSS_GROUP = GROUPS - 1;
 
   // ==========================================================================
   // Entry
@@ -38,8 +48,8 @@ module kg_acq_fft_forward
 
   kg_acq_fft_entry u_entry (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[ENTRY_GROUP]),
+      .clear   (group_clear[ENTRY_GROUP]),
       .in      (in),
       .leaving (final_tag.valid && final_tag.last),
       .out_tag (pair_tag[PAIRS]),
@@ -66,8 +76,8 @@ module kg_acq_fft_forward
         .ACTIVE_MIN_LOG2(2 * g + 2)
     ) u_scale (
         .clk     (clk),
-        .rst_n   (rst_n),
-        .clear   (clear),
+        .rst_n   (group_rst_n[g+1]),
+        .clear   (group_clear[g+1]),
         .in_tag  (pair_tag[g+1]),
         .in_data (pair_data[g+1]),
         .out_tag (scaled_tag),
@@ -81,8 +91,8 @@ module kg_acq_fft_forward
           .ACTIVE_MIN_LOG2(2 * g + 3)
       ) u_butterfly (
           .clk     (clk),
-          .rst_n   (rst_n),
-          .clear   (clear),
+          .rst_n   (group_rst_n[g+1]),
+          .clear   (group_clear[g+1]),
           .run_next(run_next),
           .in_tag  (scaled_tag),
           .in_data (scaled_data),
@@ -102,8 +112,8 @@ module kg_acq_fft_forward
         .ROTATE_BIT     (2 * g + 1)
     ) u_butterfly (
         .clk     (clk),
-        .rst_n   (rst_n),
-        .clear   (clear),
+        .rst_n   (group_rst_n[g+1]),
+        .clear   (group_clear[g+1]),
         .run_next(run_next),
         .in_tag  (odd_tag),
         .in_data (odd_data),
@@ -118,8 +128,8 @@ module kg_acq_fft_forward
           .INVERSE   (1'b0)
       ) u_twiddle (
           .clk     (clk),
-          .rst_n   (rst_n),
-          .clear   (clear),
+          .rst_n   (group_rst_n[g+1]),
+          .clear   (group_clear[g+1]),
           .in_tag  (even_tag),
           .in_data (even_data),
           .out_tag (pair_tag[g]),
@@ -144,8 +154,8 @@ module kg_acq_fft_forward
       .ACTIVE_MIN_LOG2(0)
   ) u_cross_scale (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (pair_tag[0]),
       .in_data (pair_data[0]),
       .out_tag (cross_scaled_tag),
@@ -158,8 +168,8 @@ module kg_acq_fft_forward
       .INVERSE   (1'b0)
   ) u_cross_twiddle (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (cross_scaled_tag),
       .in_data (cross_scaled_data),
       .out_tag (cross_turned_tag),
@@ -168,8 +178,8 @@ module kg_acq_fft_forward
 
   kg_acq_fft_cross u_cross (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (cross_turned_tag),
       .in_data (cross_turned_data),
       .out_tag (final_tag),

@@ -6,14 +6,15 @@ module kg_acq_fft_inverse
   import kg_pkg::*;
   import kg_acq_fft_pkg::*;
 #(
-    parameter int FFT_MAX_POINTS = 16384
+    parameter int FFT_MAX_POINTS = 16384,
+    parameter int GROUPS         = clear_groups(FFT_MAX_POINTS)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  clear,
-           kg_if_acq_frame.sink   in,
-           kg_if_acq_frame.source out,
-    output logic                  idle
+    input  logic                               clk,
+    input  logic                  [GROUPS-1:0] group_rst_n,
+    input  logic                  [GROUPS-1:0] group_clear,
+           kg_if_acq_frame.sink                in,
+           kg_if_acq_frame.source              out,
+    output logic                               idle
 );
 
   localparam int LOG2_MAX = $clog2(FFT_MAX_POINTS);
@@ -24,6 +25,15 @@ module kg_acq_fft_inverse
   begin : gen_size_check
     $error("kg_acq_fft_inverse: FFT_MAX_POINTS must be 4096, 8192 or 16384");
   end
+
+  if (GROUPS != clear_groups(FFT_MAX_POINTS)) begin : gen_group_check
+    $error("kg_acq_fft_inverse: GROUPS does not match FFT_MAX_POINTS");
+  end
+
+  // Reset and clear copies: the entry, then one per pair, then the cross
+  // stage
+  localparam int ENTRY_GROUP = 0;
+  localparam int CROSS_GROUP = GROUPS - 1;
 
   // ==========================================================================
   // Entry
@@ -39,8 +49,8 @@ module kg_acq_fft_inverse
 
   kg_acq_fft_entry u_entry (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[ENTRY_GROUP]),
+      .clear   (group_clear[ENTRY_GROUP]),
       .in      (in),
       .leaving (pair_tag[PAIRS].valid && pair_tag[PAIRS].last),
       .out_tag (entry_tag),
@@ -62,8 +72,8 @@ module kg_acq_fft_inverse
       .ACTIVE_MIN_LOG2(0)
   ) u_cross_scale (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (entry_tag),
       .in_data (entry_data),
       .out_tag (cross_scaled_tag),
@@ -72,8 +82,8 @@ module kg_acq_fft_inverse
 
   kg_acq_fft_cross u_cross (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (cross_scaled_tag),
       .in_data (cross_scaled_data),
       .out_tag (cross_tag),
@@ -86,8 +96,8 @@ module kg_acq_fft_inverse
       .INVERSE   (1'b1)
   ) u_cross_twiddle (
       .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
+      .rst_n   (group_rst_n[CROSS_GROUP]),
+      .clear   (group_clear[CROSS_GROUP]),
       .in_tag  (cross_tag),
       .in_data (cross_data),
       .out_tag (pair_tag[0]),
@@ -112,8 +122,8 @@ module kg_acq_fft_inverse
         .ACTIVE_MIN_LOG2(2 * g + 2)
     ) u_scale (
         .clk     (clk),
-        .rst_n   (rst_n),
-        .clear   (clear),
+        .rst_n   (group_rst_n[g+1]),
+        .clear   (group_clear[g+1]),
         .in_tag  (pair_tag[g]),
         .in_data (pair_data[g]),
         .out_tag (scaled_tag),
@@ -127,8 +137,8 @@ module kg_acq_fft_inverse
           .INVERSE   (1'b1)
       ) u_twiddle (
           .clk     (clk),
-          .rst_n   (rst_n),
-          .clear   (clear),
+          .rst_n   (group_rst_n[g+1]),
+          .clear   (group_clear[g+1]),
           .in_tag  (scaled_tag),
           .in_data (scaled_data),
           .out_tag (turned_tag),
@@ -145,8 +155,8 @@ module kg_acq_fft_inverse
         .ACTIVE_MIN_LOG2(2 * g + 2)
     ) u_butterfly (
         .clk     (clk),
-        .rst_n   (rst_n),
-        .clear   (clear),
+        .rst_n   (group_rst_n[g+1]),
+        .clear   (group_clear[g+1]),
         .run_next(run_next),
         .in_tag  (turned_tag),
         .in_data (turned_data),
@@ -163,8 +173,8 @@ module kg_acq_fft_inverse
           .ROTATE_BIT     (2 * g + 1)
       ) u_butterfly (
           .clk     (clk),
-          .rst_n   (rst_n),
-          .clear   (clear),
+          .rst_n   (group_rst_n[g+1]),
+          .clear   (group_clear[g+1]),
           .run_next(run_next),
           .in_tag  (even_tag),
           .in_data (even_data),

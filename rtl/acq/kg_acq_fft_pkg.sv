@@ -30,6 +30,24 @@ package kg_acq_fft_pkg;
   } fft_frame_info_t;
 
   // ==========================================================================
+  // Reset and clear groups
+  // ==========================================================================
+
+  // A transform takes a reset and a clear copy for its entry, for each pair
+  // of stages and for its cross stage
+  function automatic int clear_groups(input int points);
+    return $clog2(points) / 2 + 2;
+  endfunction
+
+  // Groups of a delay line of the given depth, each with its own pointers,
+  // input register and enable copy
+  localparam int DELAY_GROUP_DEPTH = 1024;
+
+  function automatic int delay_groups(input int depth);
+    return (depth > DELAY_GROUP_DEPTH) ? depth / DELAY_GROUP_DEPTH : 1;
+  endfunction
+
+  // ==========================================================================
   // Saturation
   // ==========================================================================
 

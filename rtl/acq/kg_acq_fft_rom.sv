@@ -126,6 +126,16 @@ module kg_acq_fft_rom
     endcase
   end
 
+  // The mirrored pair is registered once before the copies, so that the
+  // negation does not drive every copy.
+  logic signed [ACQ_TWIDDLE_W-1:0] mirror_cosine_q;
+  logic signed [ACQ_TWIDDLE_W-1:0] mirror_sine_q;
+
+  always_ff @(posedge clk) begin
+    mirror_cosine_q <= mirror_cosine;
+    mirror_sine_q   <= mirror_sine;
+  end
+
   // Output copies
   // Each copy feeds a few multipliers only. The copies carry dont_touch so
   // that synthesis keeps them apart.
@@ -134,8 +144,8 @@ module kg_acq_fft_rom
     (* dont_touch = "true" *)logic signed [ACQ_TWIDDLE_W-1:0] sine_q;
 
     always_ff @(posedge clk) begin
-      cosine_q <= mirror_cosine;
-      sine_q   <= mirror_sine;
+      cosine_q <= mirror_cosine_q;
+      sine_q   <= mirror_sine_q;
     end
 
     assign cosine[copy] = cosine_q;

@@ -22,7 +22,7 @@ module kg_acq_fft_twiddle
 );
 
   localparam int TABLE_INDEX_W = $clog2(ACQ_TWIDDLE_POINTS);
-  localparam int ROM_LATENCY = 3;
+  localparam int ROM_LATENCY = 4;
   localparam int ALIGN = ROM_LATENCY + 1;  // input to coefficient
   localparam int LATENCY = ALIGN + 6;
   localparam int HALF_W = 8;
@@ -88,16 +88,18 @@ module kg_acq_fft_twiddle
     index_q <= index;
   end
 
-  // One coefficient copy per lane and product pair, one operand copy per
-  // product, to keep the fan-out of each multiplier input low
-  localparam int COPIES = (PAIR == 0) ? 2 : 4;
+  // One coefficient copy per lane, product pair and operand byte, and one
+  // operand copy per product and coefficient byte, so that each copy feeds
+  // a single byte multiplier
+  localparam int COPIES = (PAIR == 0) ? 4 : 8;
 
   logic [COPIES-1:0][ACQ_TWIDDLE_W-1:0] cosine;
   logic [COPIES-1:0][ACQ_TWIDDLE_W-1:0] sine;
 
   // The cross stage turns lane 1 only, so it needs no copies for lane 0
-  function automatic int copy_of(input int lane, input int product);
-    return (COPIES == 4) ? 2 * lane + product / 2 : product / 2;
+  function automatic int copy_of(input int lane, input int product, input int operand_byte);
+    return (COPIES == 8) ? 4 * lane + 2 * (product / 2) + operand_byte :
+        2 * (product / 2) + operand_byte;
   endfunction
 
   kg_acq_fft_rom #(
@@ -124,14 +126,16 @@ module kg_acq_fft_twiddle
     end
   end
 
-  (* dont_touch = "true" *) logic signed [ACQ_DATA_W-1:0] operand_q[2][4];
+  (* dont_touch = "true" *) logic signed [ACQ_DATA_W-1:0] operand_q[2][4][2];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      operand_q[lane][0] <= data_align_q[ALIGN-2][lane].i;
-      operand_q[lane][1] <= data_align_q[ALIGN-2][lane].q;
-      operand_q[lane][2] <= data_align_q[ALIGN-2][lane].q;
-      operand_q[lane][3] <= data_align_q[ALIGN-2][lane].i;
+      for (int coefficient_byte = 0; coefficient_byte < 2; coefficient_byte++) begin
+        operand_q[lane][0][coefficient_byte] <= data_align_q[ALIGN-2][lane].i;
+        operand_q[lane][1][coefficient_byte] <= data_align_q[ALIGN-2][lane].q;
+        operand_q[lane][2][coefficient_byte] <= data_align_q[ALIGN-2][lane].q;
+        operand_q[lane][3][coefficient_byte] <= data_align_q[ALIGN-2][lane].i;
+      end
     end
   end
 
@@ -159,7 +163,7 @@ module kg_acq_fft_twiddle
   typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef logic signed [HALF_PRODUCT_W-1:0] half_product_t;
 
-  logic signed   [ACQ_TWIDDLE_W-1:0] coefficient   [2][4];
+  logic signed   [ACQ_TWIDDLE_W-1:0] coefficient   [2][4] [2];
   partial_t                          partial_q     [2][4] [2] [2];
   half_product_t                     half_product_q[2][4] [2];
   logic signed   [    PRODUCT_W-1:0] product_q     [2][4];
@@ -167,12 +171,15 @@ module kg_acq_fft_twiddle
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int p = 0; p < 4; p++) begin
-        if (PAIR == 0 && lane == 0) begin
-          coefficient[lane][p] = (p % 2 == 0) ? ACQ_TWIDDLE_W'(1 << ACQ_TWIDDLE_FRAC) : '0;
-        end else if (p % 2 == 0) begin
-          coefficient[lane][p] = cosine[copy_of(lane, p)];
-        end else begin
-          coefficient[lane][p] = sine[copy_of(lane, p)];
+        for (int operand_byte = 0; operand_byte < 2; operand_byte++) begin
+          if (PAIR == 0 && lane == 0) begin
+            coefficient[lane][p][operand_byte] =
+                (p % 2 == 0) ? ACQ_TWIDDLE_W'(1 << ACQ_TWIDDLE_FRAC) : '0;
+          end else if (p % 2 == 0) begin
+            coefficient[lane][p][operand_byte] = cosine[copy_of(lane, p, operand_byte)];
+          end else begin
+            coefficient[lane][p][operand_byte] = sine[copy_of(lane, p, operand_byte)];
+          end
         end
       end
     end
@@ -191,8 +198,8 @@ module kg_acq_fft_twiddle
         for (int operand_byte = 0; operand_byte < 2; operand_byte++) begin
           for (int coefficient_byte = 0; coefficient_byte < 2; coefficient_byte++) begin
             partial_q[lane][p][operand_byte][coefficient_byte] <=
-                byte_of(operand_q[lane][p], 1'(operand_byte)) *
-                byte_of(coefficient[lane][p], 1'(coefficient_byte));
+                byte_of(operand_q[lane][p][coefficient_byte], 1'(operand_byte)) *
+                byte_of(coefficient[lane][p][operand_byte], 1'(coefficient_byte));
           end
         end
       end

@@ -86,7 +86,6 @@ module kg_acq_power
   byte_product_t [           1:0][1:0] lower_lower_q;
   high_t         [           1:0][1:0] high_q;
   low_t          [           1:0][1:0] low_q;
-  power_t        [           1:0][1:0] square_q;
 
   // Operands are registered once per byte product, so the transform output
   // register drives only these copies. The copies carry dont_touch so that
@@ -138,11 +137,26 @@ module kg_acq_power
     end
   end
 
+  logic [1:0][1:0][ SUM_LOW_W-1:0] square_low_q;
+  logic [1:0][1:0]                 square_carry_q;
+  logic [1:0][1:0][SUM_HIGH_W-1:0] high_term_q;
+  logic [1:0][1:0][SUM_HIGH_W-1:0] low_term_q;
+
+  // The square is carry-split like the sum below. Its upper half is added
+  // in the next stage, beside the low halves of the sum.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        square_q[lane][part] <= POWER_W'((32'(high_q[lane][part]) <<< HALF_W) +
-            32'(low_q[lane][part]));
+        power_t               high_term;
+        power_t               low_term;
+        logic   [SUM_LOW_W:0] low_sum;
+        high_term = POWER_W'(high_q[lane][part]) <<< HALF_W;
+        low_term  = POWER_W'(low_q[lane][part]);
+        low_sum   = {1'b0, high_term[SUM_LOW_W-1:0]} + {1'b0, low_term[SUM_LOW_W-1:0]};
+        square_low_q[lane][part]   <= low_sum[SUM_LOW_W-1:0];
+        square_carry_q[lane][part] <= low_sum[SUM_LOW_W];
+        high_term_q[lane][part]    <= high_term[POWER_W-1:SUM_LOW_W];
+        low_term_q[lane][part]     <= low_term[POWER_W-1:SUM_LOW_W];
       end
     end
   end
@@ -161,11 +175,13 @@ module kg_acq_power
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [SUM_LOW_W:0] low_sum;
-      low_sum = {1'b0, square_q[lane][0][SUM_LOW_W-1:0]} + {1'b0, square_q[lane][1][SUM_LOW_W-1:0]};
-      sum_low_q[lane]        <= low_sum[SUM_LOW_W-1:0];
-      sum_carry_q[lane]      <= low_sum[SUM_LOW_W];
-      square_high_q[lane][0] <= square_q[lane][0][POWER_W-1:SUM_LOW_W];
-      square_high_q[lane][1] <= square_q[lane][1][POWER_W-1:SUM_LOW_W];
+      low_sum = {1'b0, square_low_q[lane][0]} + {1'b0, square_low_q[lane][1]};
+      sum_low_q[lane]   <= low_sum[SUM_LOW_W-1:0];
+      sum_carry_q[lane] <= low_sum[SUM_LOW_W];
+      for (int part = 0; part < 2; part++) begin
+        square_high_q[lane][part] <= high_term_q[lane][part] + low_term_q[lane][part] +
+            SUM_HIGH_W'(square_carry_q[lane][part]);
+      end
     end
   end
 

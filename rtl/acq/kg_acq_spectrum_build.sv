@@ -203,12 +203,20 @@ module kg_acq_spectrum_build
   localparam int RIGHT_W = $clog2(RIGHT_MAX + 1);
   localparam int LEFT_W = $clog2(LEFT_MAX + 1);
 
-  logic                right;
-  logic  [RIGHT_W-1:0] right_amount;
-  logic  [RIGHT_W-1:0] right_next;
-  wide_t               round_half;
-  logic  [ LEFT_W-1:0] left_amount;
-  logic  [SHIFT_W-1:0] left_full;
+  logic  [RIGHT_W-1:0]                   right_next;
+  logic  [SHIFT_W-1:0]                   left_full;
+
+  // The shift settings select every bit of the four components, so they
+  // are registered once per component. The copies carry dont_touch so that
+  // synthesis keeps them apart.
+  (* dont_touch = "true" *)
+  logic  [        1:0][1:0]              right;
+  (* dont_touch = "true" *)
+  logic  [        1:0][1:0][RIGHT_W-1:0] right_amount;
+  (* dont_touch = "true" *)
+  wide_t [        1:0][1:0]              round_half;
+  (* dont_touch = "true" *)
+  logic  [        1:0][1:0][ LEFT_W-1:0] left_amount;
 
   always_ff @(posedge clk) begin
     if (delay_valid_q[DELAY-3] && delay_first_q[DELAY-3]) begin
@@ -222,10 +230,15 @@ module kg_acq_spectrum_build
   // The rounding constant is registered with the amount, off the adder path
 
   always_ff @(posedge clk) begin
-    right        <= !shift_q[SHIFT_W-1] && (shift_q != '0);
-    right_amount <= right_next;
-    round_half   <= wide_t'(1) <<< (right_next - 1'b1);
-    left_amount  <= (left_full > SHIFT_W'(LEFT_MAX)) ? LEFT_W'(LEFT_MAX) : left_full[LEFT_W-1:0];
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        right[lane][part] <= !shift_q[SHIFT_W-1] && (shift_q != '0);
+        right_amount[lane][part] <= right_next;
+        round_half[lane][part] <= wide_t'(1) <<< (right_next - 1'b1);
+        left_amount[lane][part]  <= (left_full > SHIFT_W'(LEFT_MAX)) ? LEFT_W'(LEFT_MAX) :
+            left_full[LEFT_W-1:0];
+      end
+    end
   end
 
   function automatic logic [CODE_POINT_W-1:0] clamp(input wide_t value);
@@ -253,10 +266,10 @@ module kg_acq_spectrum_build
         wide_t value;
         value = (part == 0) ? wide_t'(delay_sample_q[DELAY-1][lane].i) :
             wide_t'(delay_sample_q[DELAY-1][lane].q);
-        if (right) begin
-          rounded_q[lane][part] <= value + round_half;
+        if (right[lane][part]) begin
+          rounded_q[lane][part] <= value + round_half[lane][part];
         end else begin
-          rounded_q[lane][part] <= value <<< left_amount;
+          rounded_q[lane][part] <= value <<< left_amount[lane][part];
         end
       end
     end
@@ -265,7 +278,8 @@ module kg_acq_spectrum_build
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        shifted_q[lane][part] <= right ? (rounded_q[lane][part] >>> right_amount) :
+        shifted_q[lane][part] <= right[lane][part] ?
+            (rounded_q[lane][part] >>> right_amount[lane][part]) :
             rounded_q[lane][part];
         code_q[lane][part] <= clamp(shifted_q[lane][part]);
       end

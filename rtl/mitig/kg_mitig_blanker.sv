@@ -42,10 +42,12 @@ module kg_mitig_blanker
     absolute = value[DFE_W-1] ? magnitude_t'(-value) : magnitude_t'(value);
   endfunction
 
-  logic accept;
+  logic load;
   logic window_last_in;
 
-  assign accept         = sample_in.valid && !restart;
+  // Data registers load on every input, so the restart reaches only the
+  // valid flags. A sample in the restart cycle is dropped by those flags.
+  assign load           = sample_in.valid;
   assign window_last_in = &sample_in.index[WINDOW_LOG2-1:0];
 
   // The hold count and the power sums take the clear one cycle late from a
@@ -106,7 +108,7 @@ module kg_mitig_blanker
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (load) begin
       held_first         <= sample_in.first;
       held_window_last   <= window_last_in;
       held_index         <= sample_in.index;
@@ -230,7 +232,7 @@ module kg_mitig_blanker
   logic signed [HIGH_PRODUCT_W-1:0] high_product_q;
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (load) begin
       low_product_i  <= sample_in.i * $signed({1'b0, sample_in.i[SPLIT_W-1:0]});
       low_product_q  <= sample_in.q * $signed({1'b0, sample_in.q[SPLIT_W-1:0]});
       high_product_i <= sample_in.i * $signed(sample_in.i[DFE_W-1:SPLIT_W]);

@@ -180,8 +180,10 @@ module kg_mitig_notch
   assign difference_q = difference_t'(sample_in.q) - difference_t'(tone_q[0])
       - difference_t'(tone_q[1]);
 
+  // The held sample loads on every input, so the restart stays off these
+  // registers. A sample in the restart cycle is dropped by the step clear.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (sample_in.valid) begin
       held_first       <= sample_in.first;
       held_blanked     <= sample_in.blanked;
       held_window_last <= &sample_in.index[WINDOW_LOG2-1:0];

@@ -58,9 +58,9 @@ module kg_mitig_requant
     is_large = (code >= code_t'(LEVEL_LARGE)) || (code <= -code_t'(LEVEL_LARGE));
   endfunction
 
-  logic accept;
+  logic load;
 
-  assign accept = sample_in.valid && !restart;
+  assign load = sample_in.valid;
 
   // ==========================================================================
   // Stage 1: partial products of sample halves and scale slices
@@ -105,7 +105,7 @@ module kg_mitig_requant
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (load) begin
       held_first   <= sample_in.first;
       held_blanked <= sample_in.blanked;
       held_index   <= sample_in.index;

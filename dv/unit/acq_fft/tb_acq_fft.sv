@@ -57,26 +57,28 @@ module tb_acq_fft;
   logic forward_idle;
   logic inverse_idle;
 
+  localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
+
   kg_acq_fft_forward #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) dut_forward (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in   (forward_in),
-      .out  (forward_out),
-      .idle (forward_idle)
+      .clk        (clk),
+      .group_rst_n({FFT_GROUPS{rst_n}}),
+      .group_clear({FFT_GROUPS{clear}}),
+      .in         (forward_in),
+      .out        (forward_out),
+      .idle       (forward_idle)
   );
 
   kg_acq_fft_inverse #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) dut_inverse (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in   (inverse_in),
-      .out  (inverse_out),
-      .idle (inverse_idle)
+      .clk        (clk),
+      .group_rst_n({FFT_GROUPS{rst_n}}),
+      .group_clear({FFT_GROUPS{clear}}),
+      .in         (inverse_in),
+      .out        (inverse_out),
+      .idle       (inverse_idle)
   );
 
   // ==========================================================================

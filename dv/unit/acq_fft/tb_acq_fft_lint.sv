@@ -48,26 +48,28 @@ module tb_acq_fft_lint
   assign samples.saturated = in_saturated;
   assign samples.sample    = in_sample;
 
+  localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
+
   kg_acq_fft_forward #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_forward (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in   (samples),
-      .out  (spectrum),
-      .idle (forward_idle)
+      .clk        (clk),
+      .group_rst_n({FFT_GROUPS{rst_n}}),
+      .group_clear({FFT_GROUPS{clear}}),
+      .in         (samples),
+      .out        (spectrum),
+      .idle       (forward_idle)
   );
 
   kg_acq_fft_inverse #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_inverse (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in   (spectrum),
-      .out  (results),
-      .idle (inverse_idle)
+      .clk        (clk),
+      .group_rst_n({FFT_GROUPS{rst_n}}),
+      .group_clear({FFT_GROUPS{clear}}),
+      .in         (spectrum),
+      .out        (results),
+      .idle       (inverse_idle)
   );
 
   assign out_valid     = results.valid;

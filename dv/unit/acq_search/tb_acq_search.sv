@@ -281,15 +281,17 @@ module tb_acq_search;
   logic forward_idle;
   logic code_chain = 1'b0;
 
+  localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
+
   kg_acq_fft_forward #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_forward (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in   (replica_out),
-      .out  (forward_out),
-      .idle (forward_idle)
+      .clk        (clk),
+      .group_rst_n({FFT_GROUPS{rst_n}}),
+      .group_clear({FFT_GROUPS{clear}}),
+      .in         (replica_out),
+      .out        (forward_out),
+      .idle       (forward_idle)
   );
 
   assign build_frames.valid     = code_chain ? forward_out.valid : build_in.valid;

@@ -24,10 +24,11 @@ module kg_fifo_checker #(
   assign pop  = rd_valid && rd_ready;
 
   // Checks pause on the sampled reset, so the edge that ends a reset is not
-  // judged on values from inside it.
+  // judged on values from inside it. A reset taken from a register copy is
+  // unknown before the first edge, and counts as asserted.
   logic in_reset;
 
-  assign in_reset = !rst_n;
+  assign in_reset = rst_n !== 1'b1;
 
   // verilog_format: in_reset
 
