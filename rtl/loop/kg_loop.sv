@@ -34,45 +34,109 @@ module kg_loop
   end
 
   // ==========================================================================
+  // Clears
+  // ==========================================================================
+
+  // The per-channel status and window counts clear from registered copies
+  // of the reset, a cycle after the control flops. The status port can show
+  // old values in the first cycle after a one-cycle reset, which no
+  // register read reaches that early.
+  localparam int STATUS_GROUPS = 8;
+  localparam int WINDOW_GROUPS = 4;
+
+  logic [STATUS_GROUPS+WINDOW_GROUPS-1:0] clear_q;
+
+  kg_clear_tree #(
+      .COPIES(STATUS_GROUPS + WINDOW_GROUPS)
+  ) clear_tree_inst (
+      .clk    (clk),
+      .clear  (!rst_n),
+      .clear_q(clear_q)
+  );
+
+  // ==========================================================================
   // Intake
   // ==========================================================================
 
   logic [NUM_CHANNELS-1:0] lock_q;
+  logic [NUM_CHANNELS-1:0] lock_next;
   logic [       SLOTS-1:0] used_q;
   logic [      SLOT_W-1:0] alloc_q;
   logic [             4:0] gap_q;
   logic [        CH_W-1:0] in_channel;
   logic                    accept;
+  logic                    looked_up_valid_q;
+  logic [        CH_W-1:0] looked_up_q;
+  logic                    looked_up_locked_q;
+  logic                    any_locked_q;
+  logic                    locked;
 
   assign in_channel = CH_W'(dumps.data[12:6]);
-  assign dumps.ready = rst_n && (gap_q == 5'(ACCEPT_INTERVAL - 1)) && !used_q[alloc_q] &&
-      !lock_q[in_channel];
+
+  // The lock of the channel at the port is looked up a cycle ahead, so
+  // that ready does not wait on a 128-way select of the port's own data.
+  // The lookup holds for a record at the port whose channel was there in
+  // the cycle before, and otherwise the record is held back while any
+  // channel is locked.
+  assign locked = (looked_up_valid_q && in_channel == looked_up_q) ? looked_up_locked_q :
+      any_locked_q;
+  assign dumps.ready = rst_n && (gap_q == 5'(ACCEPT_INTERVAL - 1)) && !used_q[alloc_q] && !locked;
   assign accept = dumps.valid && dumps.ready;
+
+  always_ff @(posedge clk) begin
+    looked_up_valid_q  <= dumps.valid;
+    looked_up_q        <= in_channel;
+    looked_up_locked_q <= lock_next[in_channel];
+    any_locked_q       <= |lock_next;
+  end
 
   // Window position at intake
   // The dump count of each channel's C/N0 window is kept here as well as in
-  // the loop state, so that a dump that will close a window is known when it
-  // is taken. It mirrors the state: a START clears it and every dump counts,
-  // wrapping to zero at the close.
+  // the loop state, so that a dump that will close a window is known soon
+  // after it is taken. It mirrors the state: a START clears it and every
+  // dump counts, wrapping to zero at the close. Counts and locks are
+  // updated a cycle after the intake, which the 32-cycle spacing allows.
   localparam int WINDOW_COUNT_W = $clog2(WINDOW_DUMPS);
 
   logic     [NUM_CHANNELS-1:0][WINDOW_COUNT_W-1:0] window_dumps_q;
   loop_op_e                                        in_op;
-  logic                                            in_closing;
+  logic                                            taken_q;
+  loop_op_e                                        taken_op_q;
+  logic     [        CH_W-1:0]                     taken_channel_q;
+  logic                                            taken_closing;
 
   assign in_op = record_op(
       record_e'(dumps.data[3:0]), dumps.data[23:16], command_e'(dumps.data[27:24])
   );
-  assign in_closing = (in_op == OP_DUMP) &&
-      (window_dumps_q[in_channel] == WINDOW_COUNT_W'(WINDOW_DUMPS - 1));
+  assign taken_closing = taken_q && (taken_op_q == OP_DUMP) &&
+      (window_dumps_q[taken_channel_q] == WINDOW_COUNT_W'(WINDOW_DUMPS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_dumps_q <= '0;
-    end else if (accept && in_op == OP_START) begin
-      window_dumps_q[in_channel] <= '0;
-    end else if (accept && in_op == OP_DUMP) begin
-      window_dumps_q[in_channel] <= window_dumps_q[in_channel] + 1'b1;
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      taken_op_q      <= in_op;
+      taken_channel_q <= in_channel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (clear_q[STATUS_GROUPS+channel%WINDOW_GROUPS]) begin
+        window_dumps_q[channel] <= '0;
+      end else if (taken_q && CH_W'(channel) == taken_channel_q) begin
+        if (taken_op_q == OP_START) begin
+          window_dumps_q[channel] <= '0;
+        end else if (taken_op_q == OP_DUMP) begin
+          window_dumps_q[channel] <= window_dumps_q[channel] + 1'b1;
+        end
+      end
     end
   end
 
@@ -104,8 +168,10 @@ module kg_loop
   chan_update_t [SLOTS-1:0]               slot_update_q;
   logic         [SLOTS-1:0][    CH_W-1:0] slot_channel_q;
 
+  // The free slot next in turn follows the port until a record is taken
+  // into it, which keeps the port's valid out of the slot enables.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!used_q[alloc_q]) begin
       slot_record_q[alloc_q]  <= dumps.data;
       slot_side_q[alloc_q]    <= dumps.side;
       slot_channel_q[alloc_q] <= in_channel;
@@ -444,22 +510,36 @@ module kg_loop
 
   assign close_index = CH_W'(close_channel);
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    lock_next = lock_q;
+    if (taken_closing) begin
+      lock_next[taken_channel_q] = 1'b1;
+    end
+    if (close_done) begin
+      lock_next[close_index] = 1'b0;
+    end
     if (!rst_n) begin
-      lock_q   <= '0;
-      status_q <= '0;
-    end else begin
-      if (accept && in_closing) begin
-        lock_q[in_channel] <= 1'b1;
-      end
-      if (filter_done) begin
-        status_q[wb_channel] <= wb_status;
-      end
-      if (close_done) begin
-        status_q[close_index].cn0       <= close_cn0;
-        status_q[close_index].cn0_lock  <= close_cn0_lock;
-        status_q[close_index].bandwidth <= close_bandwidth;
-        lock_q[close_index]             <= 1'b0;
+      lock_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lock_q <= lock_next;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (clear_q[channel%STATUS_GROUPS]) begin
+        status_q[channel] <= '0;
+      end else if (close_done && CH_W'(channel) == close_index) begin
+        status_q[channel].cn0       <= close_cn0;
+        status_q[channel].cn0_lock  <= close_cn0_lock;
+        status_q[channel].bandwidth <= close_bandwidth;
+        if (filter_done && CH_W'(channel) == wb_channel) begin
+          status_q[channel].phase_lock <= wb_status.phase_lock;
+        end
+      end else if (filter_done && CH_W'(channel) == wb_channel) begin
+        status_q[channel] <= wb_status;
       end
     end
   end
@@ -477,22 +557,36 @@ module kg_loop
   logic              record_leaves;
   logic              stage_leaves;
 
-  assign record_head   = slot_done_q[record_ptr_q] && record_pending_q[record_ptr_q];
-  assign stage_head    = slot_done_q[stage_ptr_q] && stage_pending_q[stage_ptr_q];
+  assign record_head = slot_done_q[record_ptr_q] && record_pending_q[record_ptr_q];
+  assign stage_head  = slot_done_q[stage_ptr_q] && stage_pending_q[stage_ptr_q];
 
-  // A record whose ring bit is clear, and a dump that needs no stage write,
+  // The ring record is registered from its slot, so it is offered a cycle
+  // after the slot reaches the head and no slot select drives the port. A
+  // record whose ring bit is clear, and a dump that needs no stage write,
   // leave without a transfer.
-  assign ring.valid    = record_head && slot_side_q[record_ptr_q].ring;
-  assign record_leaves = record_head && (!slot_side_q[record_ptr_q].ring || ring.ready);
+  logic                ring_head_q;
+  logic [RECORD_W-1:0] ring_data_q;
+
+  assign ring.valid    = ring_head_q && slot_side_q[record_ptr_q].ring;
+  assign ring.data     = ring_data_q;
+  assign record_leaves = ring_head_q && (!slot_side_q[record_ptr_q].ring || ring.ready);
   assign stage.valid   = stage_head && slot_stage_q[stage_ptr_q];
   assign stage.channel = CHANNEL_W'(slot_channel_q[stage_ptr_q]);
   assign stage.update  = slot_update_q[stage_ptr_q];
   assign stage_leaves  = stage_head && (!slot_stage_q[stage_ptr_q] || stage.ready);
 
-  always_comb begin
-    ring.data = slot_record_q[record_ptr_q];
-    if (record_e'(ring.data[3:0]) == REC_DUMP) begin
-      ring.data[FLAG_BIT] = slot_flag_q[record_ptr_q];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_head_q <= 1'b0;
+    end else begin
+      ring_head_q <= record_head && !record_leaves;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_data_q <= slot_record_q[record_ptr_q];
+    if (record_e'(slot_record_q[record_ptr_q][3:0]) == REC_DUMP) begin
+      ring_data_q[FLAG_BIT] <= slot_flag_q[record_ptr_q];
     end
   end
 

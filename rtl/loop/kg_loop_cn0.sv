@@ -23,8 +23,7 @@ module kg_loop_cn0
     output logic              close
 );
 
-  localparam int STEPS = 14;
-  localparam int ROUND_W = MAGNITUDE_W + 1;
+  localparam int STEPS = 16;
   localparam int Q_W = 12;
   localparam int SQUARE_W = 2 * Q_W;
   localparam int FOURTH_W = 2 * SQUARE_W;
@@ -90,15 +89,16 @@ module kg_loop_cn0
   // Prompt magnitude, scaled to 12 bits
   // ==========================================================================
 
-  logic [        6:0] length;
-  logic [        4:0] shift;
-  logic [ROUND_W-1:0] half_q;
-  logic [ROUND_W-1:0] rounded_q;
-  logic [ROUND_W-1:0] scaled;
-  logic [    Q_W-1:0] q_q;
+  logic [            6:0] length;
+  logic [            4:0] shift;
+  logic [MAGNITUDE_W-1:0] shifted_q;
+  logic                   round_q;
+  logic [        Q_W-1:0] q_q;
 
-  assign length = bit_length(64'(magnitude_q));
-  assign scaled = rounded_q >> window_shift;
+  logic [           63:0] magnitude_wide;
+
+  assign magnitude_wide = 64'(magnitude_q);
+  assign length = bit_length(magnitude_wide);
 
   always_comb begin
     if (count_q != '0) begin
@@ -110,18 +110,22 @@ module kg_loop_cn0
     end
   end
 
-  // The rounding bit is decoded with the shift, so the add that follows
-  // has no shifter in front of it.
+  // floor((M + 2^(g-1)) / 2^g) is formed as floor(M / 2^g) plus bit g - 1
+  // of M, so no wide add sits in front of the limit.
   always_ff @(posedge clk) begin
     if (step_q[0]) begin
       window_shift <= shift;
-      half_q       <= (shift != '0) ? ROUND_W'(1) << (shift - 1'b1) : '0;
     end
     if (step_q[1]) begin
-      rounded_q <= ROUND_W'(magnitude_q) + half_q;
+      shifted_q <= magnitude_q >> window_shift;
+      round_q   <= (window_shift != '0) && magnitude_wide[6'(window_shift)-6'd1];
     end
     if (step_q[2]) begin
-      q_q <= (scaled > ROUND_W'(Q_MAX)) ? Q_W'(Q_MAX) : Q_W'(scaled);
+      if (shifted_q[MAGNITUDE_W-1:Q_W] != '0 || (shifted_q[Q_W-1:0] == Q_W'(Q_MAX) && round_q)) begin
+        q_q <= Q_W'(Q_MAX);
+      end else begin
+        q_q <= shifted_q[Q_W-1:0] + Q_W'(round_q);
+      end
     end
   end
 
@@ -136,6 +140,36 @@ module kg_loop_cn0
   logic        [ FOURTH_W-1:0] fourth_q;
   logic        [ SQUARE_W-1:0] high_square_q;
   logic        [   SQUARE_W:0] cross_q;
+
+  localparam int SUM2_LOW_W = 15;
+
+  logic [         SUM2_LOW_W:0] sum2_low_q;
+  logic [SUM2_W-SUM2_LOW_W-1:0] sum2_high_q;
+
+  localparam int CHUNK_W = 16;
+  localparam int FOURTH_CHUNKS = FOURTH_W / CHUNK_W;
+  localparam int SUM4_CHUNKS = (SUM4_W + CHUNK_W - 1) / CHUNK_W;
+
+  logic [      FOURTH_CHUNKS-1:0][CHUNK_W:0] fourth_carry0_q;
+  logic [      FOURTH_CHUNKS-1:0][CHUNK_W:0] fourth_carry1_q;
+  logic [        SUM4_CHUNKS-1:0][CHUNK_W:0] sum4_carry0_q;
+  logic [        SUM4_CHUNKS-1:0][CHUNK_W:0] sum4_carry1_q;
+  logic [           FOURTH_W-1:0]            fourth_left;
+  logic [           FOURTH_W-1:0]            fourth_right;
+  logic [           FOURTH_W-1:0]            fourth_resolved;
+  logic [SUM4_CHUNKS*CHUNK_W-1:0]            sum4_left;
+  logic [SUM4_CHUNKS*CHUNK_W-1:0]            sum4_right;
+  logic [SUM4_CHUNKS*CHUNK_W-1:0]            sum4_resolved;
+
+  assign fourth_left  = {high_square_q, SQUARE_W'(product)};
+  assign fourth_right = FOURTH_W'(cross_q) << 13;
+  assign sum4_left    = (SUM4_CHUNKS * CHUNK_W)'(sum4_q);
+  assign sum4_right   = (SUM4_CHUNKS * CHUNK_W)'(fourth_q);
+
+  // The chunks run past the sum, whose top bits are dropped
+  logic unused_sum4;
+
+  assign unused_sum4 = ^sum4_resolved[SUM4_CHUNKS*CHUNK_W-1:SUM4_W];
 
   // The square is split into 12-bit halves, whose three products make the
   // fourth power. The high and low squares do not overlap, so one sum adds
@@ -161,7 +195,10 @@ module kg_loop_cn0
     end
   end
 
-  kg_loop_multiply multiply_inst (
+  kg_loop_multiply #(
+      .WIDTH  (16),
+      .SPLIT_W(3)
+  ) multiply_inst (
       .clk    (clk),
       .a      (multiplicand),
       .b      (multiplier),
@@ -173,7 +210,13 @@ module kg_loop_cn0
       square_q <= SQUARE_W'(product);
     end
     if (step_q[7]) begin
-      sum2 <= sum2_q + SUM2_W'(square_q);
+      sum2_low_q <= {1'b0, sum2_q[SUM2_LOW_W-1:0]} + {1'b0, square_q[SUM2_LOW_W-1:0]};
+      sum2_high_q <= sum2_q[SUM2_W-1:SUM2_LOW_W] + (SUM2_W - SUM2_LOW_W)'(square_q[SQUARE_W-1:SUM2_LOW_W]);
+    end
+    if (step_q[8]) begin
+      sum2 <= {
+        sum2_high_q + (SUM2_W - SUM2_LOW_W)'(sum2_low_q[SUM2_LOW_W]), sum2_low_q[SUM2_LOW_W-1:0]
+      };
     end
     if (step_q[10]) begin
       high_square_q <= SQUARE_W'(product);
@@ -182,11 +225,45 @@ module kg_loop_cn0
       cross_q <= (SQUARE_W + 1)'(product);
     end
     if (step_q[12]) begin
-      fourth_q <= {high_square_q, SQUARE_W'(product)} + (FOURTH_W'(cross_q) << 13);
+      for (int chunk = 0; chunk < FOURTH_CHUNKS; chunk++) begin
+        fourth_carry0_q[chunk] <= {1'b0, fourth_left[chunk*CHUNK_W+:CHUNK_W]} +
+            {1'b0, fourth_right[chunk*CHUNK_W+:CHUNK_W]};
+        fourth_carry1_q[chunk] <= {1'b0, fourth_left[chunk*CHUNK_W+:CHUNK_W]} +
+            {1'b0, fourth_right[chunk*CHUNK_W+:CHUNK_W]} + (CHUNK_W + 1)'(1);
+      end
     end
     if (step_q[13]) begin
-      sum4         <= sum4_q + SUM4_W'(fourth_q);
+      fourth_q <= fourth_resolved;
+    end
+    if (step_q[14]) begin
+      for (int chunk = 0; chunk < SUM4_CHUNKS; chunk++) begin
+        sum4_carry0_q[chunk] <= {1'b0, sum4_left[chunk*CHUNK_W+:CHUNK_W]} +
+            {1'b0, sum4_right[chunk*CHUNK_W+:CHUNK_W]};
+        sum4_carry1_q[chunk] <= {1'b0, sum4_left[chunk*CHUNK_W+:CHUNK_W]} +
+            {1'b0, sum4_right[chunk*CHUNK_W+:CHUNK_W]} + (CHUNK_W + 1)'(1);
+      end
+    end
+    if (step_q[15]) begin
+      sum4         <= SUM4_W'(sum4_resolved);
       window_count <= count_q + 1'b1;
+    end
+  end
+
+  // The fourth power and its sum are added in 16-bit chunks, each for both
+  // carries in, and the carries are resolved the step after.
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int chunk = 0; chunk < FOURTH_CHUNKS; chunk++) begin
+      fourth_resolved[chunk*CHUNK_W+:CHUNK_W] = carry ? fourth_carry1_q[chunk][CHUNK_W-1:0] :
+          fourth_carry0_q[chunk][CHUNK_W-1:0];
+      carry = carry ? fourth_carry1_q[chunk][CHUNK_W] : fourth_carry0_q[chunk][CHUNK_W];
+    end
+    carry = 1'b0;
+    for (int chunk = 0; chunk < SUM4_CHUNKS; chunk++) begin
+      sum4_resolved[chunk*CHUNK_W+:CHUNK_W] = carry ? sum4_carry1_q[chunk][CHUNK_W-1:0] :
+          sum4_carry0_q[chunk][CHUNK_W-1:0];
+      carry = carry ? sum4_carry1_q[chunk][CHUNK_W] : sum4_carry0_q[chunk][CHUNK_W];
     end
   end
 

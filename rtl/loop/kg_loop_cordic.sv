@@ -151,19 +151,24 @@ module kg_loop_cordic
     return linear ? ANGLE_W'(1) << (15 - step) : ATAN_TABLE[step];
   endfunction
 
+  // The angle adds are split in halves in the same way
+  localparam int ANGLE_LOW_W = ANGLE_W / 2;
+  localparam int ANGLE_HIGH_W = ANGLE_W - ANGLE_LOW_W;
+
   // The angle of each step is added one stage later, from a copy of the
   // step's direction. This takes the angle adders off the sign of y, whose
   // fan-out to the x and y adders already fills most of the cycle.
   //
   // Both the sum and the difference are formed, and the direction only picks
   // one, so its fan-out runs beside the carry chains instead of ahead of
-  // them. Each of the four adds is split into halves, with the upper half
-  // formed for both carries and picked by the carry of the lower half. The
+  // them. Each of the four adds is split into thirds, with the upper two
+  // formed for both carries and picked by the carry of the one below. The
   // keep attributes stop synthesis from folding the pairs back into one
-  // add-subtract with the direction at its inputs, and the halves back into
+  // add-subtract with the direction at its inputs, and the thirds back into
   // one carry chain.
-  localparam int LOW_W = CORDIC_W / 2;
-  localparam int HIGH_W = CORDIC_W - LOW_W;
+  localparam int LOW_W = CORDIC_W / 3;
+  localparam int MID_W = CORDIC_W / 3;
+  localparam int HIGH_W = CORDIC_W - LOW_W - MID_W;
 
   for (genvar step = 0; step < CORDIC_STEPS; step++) begin : gen_step
     lane_t                                    lane;
@@ -184,12 +189,26 @@ module kg_loop_cordic
       assign lane   = normal_q;
       assign z_next = lane.z;
     end else begin : gen_next
+      logic [ANGLE_W-1:0] angle_operand;
+
+      (* keep *) logic [ANGLE_LOW_W:0] angle_low;
+      (* keep *) logic [ANGLE_HIGH_W-1:0] angle_high_carry0;
+      (* keep *) logic [ANGLE_HIGH_W-1:0] angle_high_carry1;
+
       assign lane = step_q[step];
-      assign z_next = lane.z_down ? lane.z + step_angle(
+      assign angle_operand = lane.z_down ? step_angle(
           step - 1, lane.linear
-      ) : lane.z - step_angle(
+      ) : -step_angle(
           step - 1, lane.linear
       );
+      assign angle_low = {1'b0, lane.z[ANGLE_LOW_W-1:0]} + {1'b0, angle_operand[ANGLE_LOW_W-1:0]};
+      assign angle_high_carry0 = lane.z[ANGLE_W-1:ANGLE_LOW_W] +
+          angle_operand[ANGLE_W-1:ANGLE_LOW_W];
+      assign angle_high_carry1 = lane.z[ANGLE_W-1:ANGLE_LOW_W] +
+          angle_operand[ANGLE_W-1:ANGLE_LOW_W] + ANGLE_HIGH_W'(1);
+      assign z_next = {
+        angle_low[ANGLE_LOW_W] ? angle_high_carry1 : angle_high_carry0, angle_low[ANGLE_LOW_W-1:0]
+      };
     end
 
     assign x_shifted   = lane.x >>> step;
@@ -212,15 +231,26 @@ module kg_loop_cordic
 
     for (genvar index = 0; index < 4; index++) begin : gen_add
       (* keep *) logic [LOW_W:0] low;
+      (* keep *) logic [MID_W:0] mid_carry0;
+      (* keep *) logic [MID_W:0] mid_carry1;
       (* keep *) logic [HIGH_W-1:0] high_carry0;
       (* keep *) logic [HIGH_W-1:0] high_carry1;
+      logic mid_carry;
 
       assign low = {1'b0, augend[index][LOW_W-1:0]} + {1'b0, addend[index][LOW_W-1:0]} +
           (LOW_W + 1)'(carry_in[index]);
-      assign high_carry0 = augend[index][CORDIC_W-1:LOW_W] + addend[index][CORDIC_W-1:LOW_W];
-      assign high_carry1 = augend[index][CORDIC_W-1:LOW_W] + addend[index][CORDIC_W-1:LOW_W] +
+      assign mid_carry0 = {1'b0, augend[index][LOW_W+:MID_W]} + {1'b0, addend[index][LOW_W+:MID_W]};
+      assign mid_carry1 = {1'b0, augend[index][LOW_W+:MID_W]} + {1'b0, addend[index][LOW_W+:MID_W]} +
+          (MID_W + 1)'(1);
+      assign high_carry0 = augend[index][CORDIC_W-1-:HIGH_W] + addend[index][CORDIC_W-1-:HIGH_W];
+      assign high_carry1 = augend[index][CORDIC_W-1-:HIGH_W] + addend[index][CORDIC_W-1-:HIGH_W] +
           HIGH_W'(1);
-      assign sum[index] = {(low[LOW_W] ? high_carry1 : high_carry0), low[LOW_W-1:0]};
+      assign mid_carry = low[LOW_W] ? mid_carry1[MID_W] : mid_carry0[MID_W];
+      assign sum[index] = {
+        (mid_carry ? high_carry1 : high_carry0),
+        (low[LOW_W] ? mid_carry1[MID_W-1:0] : mid_carry0[MID_W-1:0]),
+        low[LOW_W-1:0]
+      };
     end
 
     assign x_plus  = sum[0];
@@ -249,40 +279,53 @@ module kg_loop_cordic
   // Rounding and output
   // ==========================================================================
 
-  logic                       round_zero_q;
-  cordic_tag_e                round_tag_q;
-  logic signed [ SHIFT_W-1:0] round_shift_q;
-  logic        [ PHASE_W-1:0] phase_round_q;
-  logic        [CORDIC_W-1:0] magnitude_round_q;
-  logic signed [        15:0] quotient_q;
+  logic                          round_zero_q;
+  cordic_tag_e                   round_tag_q;
+  logic        [    ANGLE_W-1:0] angle_q;
+  logic        [MAGNITUDE_W-1:0] magnitude_shifted_q;
+  logic                          magnitude_round_q;
 
-  lane_t                      last;
-  logic        [ ANGLE_W-1:0] phase_sum;
-
-  logic        [ ANGLE_W-1:0] angle_sum;
+  lane_t                         last;
+  logic        [           63:0] last_x_wide;
+  logic        [    ANGLE_W-1:0] angle_sum;
+  logic                          angle_high;
+  logic                          angle_low;
 
   assign last = step_q[CORDIC_STEPS];
-  assign angle_sum = last.z_down ? last.z + step_angle(
+  assign last_x_wide = 64'(last.x);
+  logic [ANGLE_W-1:0] last_operand;
+
+  (* keep *) logic [ANGLE_LOW_W:0] last_low;
+  (* keep *) logic [ANGLE_HIGH_W-1:0] last_high_carry0;
+  (* keep *) logic [ANGLE_HIGH_W-1:0] last_high_carry1;
+
+  assign last_operand = last.z_down ? step_angle(
       CORDIC_STEPS - 1, last.linear
-  ) : last.z - step_angle(
+  ) : -step_angle(
       CORDIC_STEPS - 1, last.linear
   );
-  assign phase_sum = angle_sum + ANGLE_W'(128);
+  assign last_low = {1'b0, last.z[ANGLE_LOW_W-1:0]} + {1'b0, last_operand[ANGLE_LOW_W-1:0]};
+  assign last_high_carry0 = last.z[ANGLE_W-1:ANGLE_LOW_W] + last_operand[ANGLE_W-1:ANGLE_LOW_W];
+  assign last_high_carry1 = last.z[ANGLE_W-1:ANGLE_LOW_W] + last_operand[ANGLE_W-1:ANGLE_LOW_W] +
+      ANGLE_HIGH_W'(1);
+  assign angle_sum = {
+    last_low[ANGLE_LOW_W] ? last_high_carry1 : last_high_carry0, last_low[ANGLE_LOW_W-1:0]
+  };
 
+  // The magnitude is rounded as floor(x / 2^s) plus bit s - 1 of x, and the
+  // phase as z[23:8] plus z[7], so each needs a short increment only. A
+  // negative shift, which only a division has, leaves no magnitude.
   always_ff @(posedge clk) begin
-    round_zero_q <= last.zero;
-    round_tag_q <= last.tag;
-    round_shift_q <= last.shift;
-    phase_round_q <= phase_sum[ANGLE_W-1-:PHASE_W];
-    magnitude_round_q <= (last.shift > 0) ? last.x + (CORDIC_W'(1) << (last.shift - 1'b1)) : last.x;
-    if ($signed(angle_sum) > QUOTIENT_MAX) begin
-      quotient_q <= 16'(QUOTIENT_MAX);
-    end else if ($signed(angle_sum) < -QUOTIENT_MAX) begin
-      quotient_q <= -16'(QUOTIENT_MAX);
-    end else begin
-      quotient_q <= 16'(angle_sum);
-    end
+    round_zero_q        <= last.zero;
+    round_tag_q         <= last.tag;
+    angle_q             <= angle_sum;
+    magnitude_shifted_q <= MAGNITUDE_W'(last.x >> last.shift);
+    magnitude_round_q   <= (last.shift > 0) && last_x_wide[6'(last.shift)-6'd1];
   end
+
+  // The quotient is limited to +-32767
+  assign angle_high = !angle_q[ANGLE_W-1] && angle_q[ANGLE_W-2:15] != '0;
+  assign angle_low  = angle_q[ANGLE_W-1] && (angle_q[ANGLE_W-2:15] != '1 || angle_q[14:0] == '0);
 
   always_ff @(posedge clk) begin
     out_tag <= round_tag_q;
@@ -291,9 +334,15 @@ module kg_loop_cordic
       out_magnitude <= '0;
       out_quotient  <= '0;
     end else begin
-      out_phase     <= phase_round_q;
-      out_magnitude <= MAGNITUDE_W'(magnitude_round_q >> round_shift_q);
-      out_quotient  <= quotient_q;
+      out_phase     <= angle_q[ANGLE_W-1-:PHASE_W] + PHASE_W'(angle_q[7]);
+      out_magnitude <= magnitude_shifted_q + MAGNITUDE_W'(magnitude_round_q);
+      if (angle_high) begin
+        out_quotient <= 16'(QUOTIENT_MAX);
+      end else if (angle_low) begin
+        out_quotient <= -16'(QUOTIENT_MAX);
+      end else begin
+        out_quotient <= 16'(angle_q);
+      end
     end
   end
 

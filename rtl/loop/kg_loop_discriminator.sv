@@ -53,8 +53,10 @@ module kg_loop_discriminator
     end
   end
 
+  // The queue follows the sums at the port while it has nothing left to
+  // issue, so that start does not steer its load.
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (queue_valid_q[VECTORS-1:1] == '0) begin
       queue_q[0] <= vector(VECTOR_P, TAP_P, sums);
       queue_q[1] <= vector(VECTOR_VE, TAP_VE, sums);
       queue_q[2] <= vector(VECTOR_E, TAP_E, sums);
@@ -83,7 +85,7 @@ module kg_loop_discriminator
   logic        [MAGNITUDE_W-1:0] result_magnitude;
   logic signed [           15:0] result_quotient;
 
-  // A record's division enters at its cycle 27 and the next record's first
+  // A record's division enters at its cycle 28 and the next record's first
   // vector at cycle 33 at the earliest, so the two never meet.
   always_comb begin
     if (divide_valid_q) begin
@@ -120,13 +122,48 @@ module kg_loop_discriminator
   // Results
   // ==========================================================================
 
-  logic [MAGNITUDE_W-1:0] magnitude_early_q;
+  localparam int DIVIDE_LOW_W = 18;
+  localparam int DIVIDE_HIGH_W = CORDIC_W - DIVIDE_LOW_W;
+
+  logic [  MAGNITUDE_W-1:0] magnitude_early_q;
+  logic                     divide_half_q;
+  logic [   DIVIDE_LOW_W:0] sum_low_q;
+  logic [   DIVIDE_LOW_W:0] difference_low_q;
+  logic [DIVIDE_HIGH_W-1:0] sum_high_q;
+  logic [DIVIDE_HIGH_W-1:0] difference_high_q;
+  logic [     CORDIC_W-1:0] early_wide;
+  logic [     CORDIC_W-1:0] late_wide;
+
+  assign early_wide = CORDIC_W'(magnitude_early_q);
+  assign late_wide  = CORDIC_W'(result_magnitude);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      divide_half_q  <= 1'b0;
       divide_valid_q <= 1'b0;
     end else begin
-      divide_valid_q <= result_valid && result_tag == VECTOR_L;
+      divide_half_q  <= result_valid && result_tag == VECTOR_L;
+      divide_valid_q <= divide_half_q;
+    end
+  end
+
+  // E + L and E - L take two cycles, the low halves first. The top bit of
+  // each low half is its carry or borrow.
+  always_ff @(posedge clk) begin
+    if (result_valid && result_tag == VECTOR_L) begin
+      sum_low_q <= {1'b0, early_wide[DIVIDE_LOW_W-1:0]} + {1'b0, late_wide[DIVIDE_LOW_W-1:0]};
+      difference_low_q  <= {1'b0, early_wide[DIVIDE_LOW_W-1:0]} - {1'b0, late_wide[DIVIDE_LOW_W-1:0]};
+      sum_high_q <= early_wide[CORDIC_W-1:DIVIDE_LOW_W] + late_wide[CORDIC_W-1:DIVIDE_LOW_W];
+      difference_high_q <= early_wide[CORDIC_W-1:DIVIDE_LOW_W] - late_wide[CORDIC_W-1:DIVIDE_LOW_W];
+    end
+    if (divide_half_q) begin
+      divide_x_q <= {
+        sum_high_q + DIVIDE_HIGH_W'(sum_low_q[DIVIDE_LOW_W]), sum_low_q[DIVIDE_LOW_W-1:0]
+      };
+      divide_y_q <= {
+        difference_high_q - DIVIDE_HIGH_W'(difference_low_q[DIVIDE_LOW_W]),
+        difference_low_q[DIVIDE_LOW_W-1:0]
+      };
     end
   end
 
@@ -139,12 +176,10 @@ module kg_loop_discriminator
         end
         VECTOR_VE: magnitude_very_early <= result_magnitude;
         VECTOR_E:  magnitude_early_q <= result_magnitude;
-        VECTOR_L: begin
-          divide_x_q <= CORDIC_W'(magnitude_early_q) + CORDIC_W'(result_magnitude);
-          divide_y_q <= CORDIC_W'(magnitude_early_q) - CORDIC_W'(result_magnitude);
-        end
         VECTOR_VL: magnitude_very_late <= result_magnitude;
-        default:   early_late <= result_quotient;
+        DIVIDE:    early_late <= result_quotient;
+        default: begin
+        end
       endcase
     end
   end

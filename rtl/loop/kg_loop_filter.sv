@@ -24,7 +24,6 @@ module kg_loop_filter
 
   localparam int STEPS = FILTER_LATENCY - 1;
   localparam int LAST_STEP = STEPS - 1;
-  localparam int TERM_W = PRODUCT_W + 1;
 
   typedef logic signed [ACC_W48-1:0] wide_t;
   typedef logic signed [ACC_W48+1:0] exact_t;
@@ -34,6 +33,7 @@ module kg_loop_filter
   // ==========================================================================
 
   loop_op_e                                op_q;
+  logic                                    aiding_negate_q;
   logic                                    tracking_q;
   logic signed [        PHASE_W-1:0]       pll_q;
   logic signed [        PHASE_W-1:0]       fll_q;
@@ -50,10 +50,10 @@ module kg_loop_filter
   always_ff @(posedge clk) begin
     if (start) begin
       op_q <= job.op;
+      aiding_negate_q <= job.op != OP_DUMP;
       tracking_q <= job.op == OP_DUMP && job.mode == LOOP_TRACKING;
       pll_q <= pll_error(phase, job.state.data_enable);
       fll_q <= fll_error(phase, job.state.phase, job.state.phase_valid, job.state.data_enable);
-      dll_q <= early_late;
       frequency_q <= job.state.frequency;
       code_q <= job.state.code;
       coef_q <= job.coef;
@@ -100,6 +100,13 @@ module kg_loop_filter
   end
 
   assign done = step_q[LAST_STEP];
+
+  // The early-minus-late quotient arrives a cycle after the job
+  always_ff @(posedge clk) begin
+    if (step_q[0]) begin
+      dll_q <= early_late;
+    end
+  end
 
   // ==========================================================================
   // Shared multiplier and coefficient scaling
@@ -184,26 +191,37 @@ module kg_loop_filter
       .product(product)
   );
 
-  // A product leaves the multiplier three steps after its issue, has half
-  // its shift added then and is shifted the step after that.
-  logic        [       4:0] shift_issue_q;
-  logic        [       4:0] shift_operand_q;
-  logic        [       4:0] shift_product_q;
-  logic        [       4:0] shift_round_q;
-  logic signed [TERM_W-1:0] rounded_q;
-  wide_t                    term_q;
+  // A product leaves the multiplier three steps after its issue, is shifted
+  // then and has its rounding bit added the step after that. The bit below
+  // the shift is the rounding, since floor((p + 2^(s-1)) / 2^s) equals
+  // floor(p / 2^s) + p[s-1].
+  logic        [          4:0]      shift_issue_q;
+  logic        [          4:0]      shift_operand_q;
+  logic        [          4:0]      shift_product_q;
+  logic signed [PRODUCT_W-1:0]      shifted_q;
+  logic                             round_q;
+  wide_t                            term_q;
+  logic        [         63:0]      product_wide;
+  logic        [PRODUCT_W-1:0]      aiding_term_q;
+
+  // The sign of an aiding product fills the upper chunks of the first three
+  // aiding sums, so each of those sums has four copies, one for every group
+  // of its sign bits. dont_touch keeps synthesis from merging the copies
+  // back into one flop.
+  (* dont_touch = "true" *)
+  logic        [          2:0][3:0] aiding_sign_q;
+
+  assign product_wide = 64'(product);
 
   always_ff @(posedge clk) begin
     shift_issue_q   <= shift;
     shift_operand_q <= shift_issue_q;
     shift_product_q <= shift_operand_q;
-    shift_round_q   <= shift_product_q;
-    if (shift_product_q != '0) begin
-      rounded_q <= TERM_W'(product) + (TERM_W'(1) <<< (shift_product_q - 1'b1));
-    end else begin
-      rounded_q <= TERM_W'(product);
-    end
-    term_q <= ACC_W48'(rounded_q >>> shift_round_q);
+    shifted_q       <= product >>> shift_product_q;
+    round_q         <= (shift_product_q != '0) && product_wide[6'(shift_product_q)-6'd1];
+    term_q          <= ACC_W48'(shifted_q) + ACC_W48'(round_q);
+    aiding_term_q   <= aiding_negate_q ? ~shifted_q : shifted_q;
+    aiding_sign_q   <= {12{aiding_negate_q ^ shifted_q[PRODUCT_W-1]}};
   end
 
   // ==========================================================================
@@ -211,115 +229,158 @@ module kg_loop_filter
   // ==========================================================================
 
   // Sums are formed in 50 bits and limited to 48 once they are complete. A
-  // sum in progress is kept as a low half with its carry out and a high half
-  // still without that carry, so each term costs one 25-bit add per half and
-  // the last carry is taken in the step that completes the sum.
+  // sum in progress is kept in three chunks, the lower two with their carry
+  // out still to be added to the chunk above, so each term costs one add of
+  // at most 17 bits per chunk. The carries are taken in the step that
+  // completes the sum.
   localparam int EXACT_W = ACC_W48 + 2;
-  localparam int LOW_W = 25;
-  localparam int HIGH_W = EXACT_W - LOW_W;
+  localparam int LOW_W = 17;
+  localparam int MID_W = 17;
+  localparam int HIGH_W = EXACT_W - LOW_W - MID_W;
 
-  typedef logic [LOW_W-1:0] half_t;
-  typedef logic [LOW_W:0] low_t;
-  typedef logic [HIGH_W-1:0] high_t;
+  typedef struct packed {
+    logic [HIGH_W-1:0] high;
+    logic [MID_W:0]    mid;
+    logic [LOW_W:0]    low;
+  } split_t;
 
-  function automatic low_t low_sum(input half_t left, input half_t right);
-    return {1'b0, left} + {1'b0, right};
+  function automatic split_t split_of(input exact_t value);
+    split_t result;
+    result.low  = {1'b0, value[LOW_W-1:0]};
+    result.mid  = {1'b0, value[LOW_W+:MID_W]};
+    result.high = value[EXACT_W-1-:HIGH_W];
+    return result;
   endfunction
 
-  function automatic high_t high_sum(input high_t left, input high_t right, input logic carry);
-    return left + right + high_t'(carry);
+  function automatic split_t split_add_carry(input split_t sum, input exact_t operand,
+                                             input logic carry);
+    split_t result;
+    result.low = {1'b0, sum.low[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+    result.mid  = {1'b0, sum.mid[MID_W-1:0]} + {1'b0, operand[LOW_W+:MID_W]} +
+        (MID_W + 1)'(sum.low[LOW_W]);
+    result.high = sum.high + operand[EXACT_W-1-:HIGH_W] + HIGH_W'(sum.mid[MID_W]);
+    return result;
   endfunction
 
-  function automatic exact_t settle_sum(input high_t high, input low_t low);
-    return {high + high_t'(low[LOW_W]), low[LOW_W-1:0]};
+  // sum + value, or sum - value as the sum with the complement and a carry
+  function automatic split_t split_add(input split_t sum, input exact_t value, input logic negate);
+    return split_add_carry(sum, negate ? ~value : value, negate);
   endfunction
 
-  // The top bit of a low difference is its borrow
-  function automatic low_t low_difference(input half_t left, input half_t right);
-    return {1'b0, left} - {1'b0, right};
+  // The carry out of the middle chunk is found from its bits, beside its
+  // increment, and picks one of two high chunks, so the increments do not
+  // run one after the other. The pick can be left to the next step.
+  typedef struct packed {
+    logic              mid_carry;
+    logic [HIGH_W-1:0] high_carry1;
+    logic [HIGH_W-1:0] high_carry0;
+    logic [MID_W-1:0]  mid;
+    logic [LOW_W-1:0]  low;
+  } settling_t;
+
+  function automatic settling_t settle_chunks(input split_t sum);
+    settling_t result;
+    result.mid         = sum.mid[MID_W-1:0] + MID_W'(sum.low[LOW_W]);
+    result.mid_carry   = sum.low[LOW_W] && (sum.mid[MID_W-1:0] == '1);
+    result.high_carry0 = sum.high + HIGH_W'(sum.mid[MID_W]);
+    result.high_carry1 = sum.high + HIGH_W'(sum.mid[MID_W]) + HIGH_W'(1);
+    result.low         = sum.low[LOW_W-1:0];
+    return result;
   endfunction
 
-  function automatic exact_t settle_difference(input high_t high, input low_t low);
-    return {high - high_t'(low[LOW_W]), low[LOW_W-1:0]};
+  function automatic exact_t settle_pick(input settling_t settling);
+    return {
+      settling.mid_carry ? settling.high_carry1 : settling.high_carry0, settling.mid, settling.low
+    };
   endfunction
 
-  half_t                      term_low;
-  high_t                      term_high;
-  half_t                      rate_low;
-  high_t                      rate_high;
-  half_t                      frequency_low;
-  high_t                      frequency_high;
-  half_t                      rate_new_low;
-  high_t                      rate_new_high;
-  half_t                      frequency_new_low;
-  high_t                      frequency_new_high;
-  half_t                      proportional_low;
-  high_t                      proportional_high;
+  function automatic exact_t settle(input split_t sum);
+    return settle_pick(settle_chunks(sum));
+  endfunction
 
-  low_t                       rate_part_low_q;
-  high_t                      rate_part_high_q;
-  low_t                       rate_sum_low_q;
-  high_t                      rate_sum_high_q;
-  wide_t                      rate_new_q;
-  low_t                       frequency_part_low_q;
-  high_t                      frequency_part_high_q;
-  low_t                       frequency_loop_low_q;
-  high_t                      frequency_loop_high_q;
-  low_t                       frequency_sum_low_q;
-  high_t                      frequency_sum_high_q;
-  wide_t                      frequency_new_q;
-  wide_t                      proportional_q;
-  logic        [   LOW_W+1:0] output_low_q;
-  high_t                      output_high_q;
-  exact_t                     output_sum;
+  // A settled sum with the sat_48 decision taken, so that the step that
+  // uses it only selects
+  typedef struct packed {
+    logic   above;
+    logic   below;
+    exact_t value;
+  } settled_t;
+
+  function automatic settled_t settle_limit(input split_t sum);
+    settled_t result;
+    result.value = settle(sum);
+    result.above = !result.value[EXACT_W-1] && result.value[EXACT_W-2:ACC_W48-1] != '0;
+    result.below = result.value[EXACT_W-1] && result.value[EXACT_W-2:ACC_W48-1] != '1;
+    return result;
+  endfunction
+
+  function automatic wide_t limit(input settled_t settled);
+    if (settled.above) begin
+      return {1'b0, {(ACC_W48 - 1) {1'b1}}};
+    end
+    if (settled.below) begin
+      return {1'b1, {(ACC_W48 - 1) {1'b0}}};
+    end
+    return settled.value[ACC_W48-1:0];
+  endfunction
+
+  exact_t term_exact;
+  exact_t rate_new_exact;
+  exact_t proportional_exact;
+
+  split_t rate_part_q;
+  split_t rate_sum_q;
+  settled_t rate_settled_q;
+  wide_t rate_new_q;
+  split_t frequency_part_q;
+  split_t frequency_loop_q;
+  split_t frequency_sum_q;
+  settled_t frequency_settled_q;
+  wide_t frequency_saturated;
+  wide_t frequency_new_q;
+  wide_t proportional_q;
+  split_t proportional_round_q;
+  split_t output_q;
+  exact_t output_sum;
   logic signed [ACC_W48-14:0] carrier_wide;
 
-  // Operand halves
-  assign {term_high, term_low} = exact_t'(term_q);
-  assign {rate_high, rate_low} = exact_t'(frequency_rate_q);
-  assign {frequency_high, frequency_low} = exact_t'(frequency_q);
-  assign {rate_new_high, rate_new_low} = exact_t'(rate_new_q);
-  assign {frequency_new_high, frequency_new_low} = exact_t'(frequency_new_q);
-  assign {proportional_high, proportional_low} = exact_t'(proportional_q);
+  assign term_exact          = exact_t'(term_q);
+  assign rate_new_exact      = exact_t'(rate_new_q);
+  assign proportional_exact  = exact_t'(proportional_q);
+  assign output_sum          = settle(output_q);
 
-  // o + 2^15, which 50 bits hold because o needs 49
-  assign output_sum = {
-    output_high_q + high_t'(output_low_q[LOW_W+1:LOW_W]), output_low_q[LOW_W-1:0]
-  };
+  // Each sum is settled in one step and limited in the next, the frequency
+  // on its way into the output sum.
+  assign frequency_saturated = limit(frequency_settled_q);
 
   always_ff @(posedge clk) begin
     if (step_q[5]) begin
-      rate_part_low_q  <= low_sum(rate_low, term_low);
-      rate_part_high_q <= high_sum(rate_high, term_high, 1'b0);
+      rate_part_q <= split_add(split_of(exact_t'(frequency_rate_q)), term_exact, 1'b0);
     end
     if (step_q[6]) begin
-      rate_sum_low_q  <= low_sum(rate_part_low_q[LOW_W-1:0], term_low);
-      rate_sum_high_q <= high_sum(rate_part_high_q, term_high, rate_part_low_q[LOW_W]);
+      rate_sum_q <= split_add(rate_part_q, term_exact, 1'b0);
     end
     if (step_q[7]) begin
-      rate_new_q            <= saturate_48(settle_sum(rate_sum_high_q, rate_sum_low_q));
-      frequency_part_low_q  <= low_sum(frequency_low, term_low);
-      frequency_part_high_q <= high_sum(frequency_high, term_high, 1'b0);
+      rate_settled_q   <= settle_limit(rate_sum_q);
+      frequency_part_q <= split_add(split_of(exact_t'(frequency_q)), term_exact, 1'b0);
     end
     if (step_q[8]) begin
-      frequency_loop_low_q <= low_sum(frequency_part_low_q[LOW_W-1:0], term_low);
-      frequency_loop_high_q <= high_sum(
-          frequency_part_high_q, term_high, frequency_part_low_q[LOW_W]
-      );
+      rate_new_q       <= limit(rate_settled_q);
+      frequency_loop_q <= split_add(frequency_part_q, term_exact, 1'b0);
     end
     if (step_q[9]) begin
-      frequency_sum_low_q <= low_sum(frequency_loop_low_q[LOW_W-1:0], rate_new_low);
-      frequency_sum_high_q <= high_sum(
-          frequency_loop_high_q, rate_new_high, frequency_loop_low_q[LOW_W]
-      );
-      proportional_q <= term_q;
+      frequency_sum_q <= split_add(frequency_loop_q, rate_new_exact, 1'b0);
+      proportional_q  <= term_q;
     end
+
+    // o + 2^15, which 50 bits hold because o needs 49
     if (step_q[10]) begin
-      frequency_new_q <= saturate_48(settle_sum(frequency_sum_high_q, frequency_sum_low_q));
+      frequency_settled_q  <= settle_limit(frequency_sum_q);
+      proportional_round_q <= split_add(split_of(proportional_exact), exact_t'(32768), 1'b0);
     end
     if (step_q[11]) begin
-      output_low_q  <= {2'b00, frequency_new_low} + {2'b00, proportional_low} + (LOW_W + 2)'(32768);
-      output_high_q <= high_sum(frequency_new_high, proportional_high, 1'b0);
+      frequency_new_q <= frequency_saturated;
+      output_q        <= split_add(proportional_round_q, exact_t'(frequency_saturated), 1'b0);
     end
     if (step_q[12]) begin
       carrier_wide <= {output_sum[EXACT_W-1], output_sum[EXACT_W-1:16]};
@@ -339,108 +400,93 @@ module kg_loop_filter
   // Code loop and aiding
   // ==========================================================================
 
-  localparam int AIDING_HIGH_W = ACC_W48 - LOW_W;
-  localparam int CODE_HIGH_W = EXACT_W + 1 - LOW_W;
+  // A dump forms u + 2^15 = c - T(D1, D) + 2^15 + A(Rc), and a START or
+  // CODE_RATE record the seed R 2^16 - A(r), by adding or subtracting the
+  // four partial products of A in turn.
+  split_t                     code_sum_q;
+  settled_t                   code_settled_q;
+  wide_t                      code_saturated;
+  wide_t                      code_new_q;
+  wide_t                      dll_term_q;
+  split_t                     code_part_q;
+  split_t                     code_round_q;
+  split_t                     aiding_base;
+  split_t                     aiding_base_q;
+  split_t                     aiding_first_q;
+  split_t                     aiding_second_q;
+  split_t                     aiding_third_q;
+  split_t                     aiding_fourth_q;
+  settling_t                  aiding_total_q;
+  exact_t                     aiding_total;
+  logic signed [ACC_W48-14:0] code_wide;
+  wide_t                      seed_q;
 
-  half_t                           code_low;
-  high_t                           code_high;
-  half_t                           code_new_low;
-  high_t                           code_new_high;
-  half_t                           dll_term_low;
-  high_t                           dll_term_high;
+  function automatic exact_t aiding_operand(input logic [PRODUCT_W-1:0] low,
+                                            input logic [3:0] sign);
+    return {{4{sign[3]}}, {4{sign[2]}}, {4{sign[1]}}, {4{sign[0]}}, low};
+  endfunction
 
-  low_t                            code_sum_low_q;
-  high_t                           code_sum_high_q;
-  wide_t                           code_new_q;
-  wide_t                           dll_term_q;
-  low_t                            code_part_low_q;
-  high_t                           code_part_high_q;
-  exact_t                          code_part_q;
-  low_t                            aiding_low_q;
-  logic        [AIDING_HIGH_W-1:0] aiding_high_q;
-  low_t                            aiding_sum_low_q;
-  logic        [AIDING_HIGH_W-1:0] aiding_sum_high_q;
-  wide_t                           aiding_sum;
-  logic        [          LOW_W:0] code_low_q;
-  logic signed [        EXACT_W:0] code_sum;
-  logic        [          LOW_W:0] seed_low_q;
-  logic signed [     ACC_W48-14:0] code_wide;
-  exact_t                          seed_sum_q;
-  wide_t                           seed_q;
-
-  assign {code_high, code_low}         = exact_t'(code_q);
-  assign {code_new_high, code_new_low} = exact_t'(code_new_q);
-  assign {dll_term_high, dll_term_low} = exact_t'(dll_term_q);
-  assign aiding_sum                    = {aiding_sum_high_q, aiding_sum_low_q[LOW_W-1:0]};
-
-  // u + 2^15 and the seed are added in two halves on consecutive steps. The
-  // aiding sum carries the rounding constant of u, so the seed takes it too.
-  logic [EXACT_W:0] code_addend;
-  logic [EXACT_W:0] aiding_addend;
-  logic [EXACT_W:0] seed_addend;
-  logic [EXACT_W:0] aiding_inverse;
-
-  assign code_addend = (EXACT_W + 1)'(code_part_q);
-  assign aiding_addend = (EXACT_W + 1)'(aiding_sum);
-  assign seed_addend = (EXACT_W + 1)'({1'b0, seed_code_q, 16'h8000});
-  assign aiding_inverse = ~aiding_addend;
-
-  assign code_sum = {
-    code_addend[EXACT_W:LOW_W] + aiding_addend[EXACT_W:LOW_W] + CODE_HIGH_W'(code_low_q[LOW_W]),
-    code_low_q[LOW_W-1:0]
-  };
+  assign code_saturated = limit(code_settled_q);
+  assign aiding_total = settle_pick(aiding_total_q);
+  assign aiding_base = aiding_negate_q ? split_of(
+      exact_t'({1'b0, seed_code_q, 16'd0})
+  ) : code_round_q;
 
   always_ff @(posedge clk) begin
     if (step_q[10]) begin
-      code_sum_low_q  <= low_difference(code_low, term_low);
-      code_sum_high_q <= code_high - term_high;
+      code_sum_q <= split_add(split_of(exact_t'(code_q)), term_exact, 1'b1);
     end
     if (step_q[11]) begin
-      code_new_q <= saturate_48(settle_difference(code_sum_high_q, code_sum_low_q));
-      dll_term_q <= term_q;
+      code_settled_q <= settle_limit(code_sum_q);
+      dll_term_q     <= term_q;
     end
     if (step_q[12]) begin
-      code_part_low_q  <= low_difference(code_new_low, dll_term_low);
-      code_part_high_q <= code_new_high - dll_term_high;
+      code_new_q  <= code_saturated;
+      code_part_q <= split_add(split_of(exact_t'(code_saturated)), exact_t'(dll_term_q), 1'b1);
     end
     if (step_q[13]) begin
-      code_part_q <= settle_difference(code_part_high_q, code_part_low_q);
+      code_round_q <= split_add(code_part_q, exact_t'(32768), 1'b0);
     end
 
-    // A(Rc) + 2^15 from its four partial products
-    if (step_q[19]) begin
-      aiding_low_q  <= low_t'(term_q[31:16]) + low_t'(32768);
-      aiding_high_q <= '0;
+    // floor(p0 / 2^16) + p1 + p2 + p3 2^16, from the partial products of
+    // the low and high halves of the aiding and the rate. The products are
+    // complemented as they leave the shifter, since a seed subtracts them.
+    // p0 is not negative, so floor(~p0 / 2^16) is the complement of
+    // floor(p0 / 2^16).
+    if (step_q[14]) begin
+      aiding_base_q <= aiding_base;
     end
-    if (step_q[20] || step_q[21]) begin
-      aiding_low_q <= low_sum(aiding_low_q[LOW_W-1:0], term_q[LOW_W-1:0]);
-      aiding_high_q <= aiding_high_q + term_q[ACC_W48-1:LOW_W] +
-          AIDING_HIGH_W'(aiding_low_q[LOW_W]);
+    if (step_q[19]) begin
+      aiding_first_q <= split_add_carry(
+          aiding_base_q,
+          {
+            {8{aiding_sign_q[0][3]}},
+            {8{aiding_sign_q[0][2]}},
+            {8{aiding_sign_q[0][1]}},
+            {8{aiding_sign_q[0][0]}},
+            aiding_term_q[PRODUCT_W-1:16]
+          },
+          aiding_negate_q
+      );
+    end
+    if (step_q[20]) begin
+      aiding_second_q <= split_add_carry(
+          aiding_first_q, aiding_operand(aiding_term_q, aiding_sign_q[1]), aiding_negate_q);
+    end
+    if (step_q[21]) begin
+      aiding_third_q <= split_add_carry(
+          aiding_second_q, aiding_operand(aiding_term_q, aiding_sign_q[2]), aiding_negate_q);
     end
     if (step_q[22]) begin
-      aiding_sum_low_q <= low_sum(aiding_low_q[LOW_W-1:0], {term_q[LOW_W-17:0], 16'd0});
-      aiding_sum_high_q <= aiding_high_q + term_q[ACC_W48-17:LOW_W-16] +
-          AIDING_HIGH_W'(aiding_low_q[LOW_W]);
+      aiding_fourth_q <=
+          split_add_carry(aiding_third_q, {aiding_term_q, {16{aiding_negate_q}}}, aiding_negate_q);
     end
     if (step_q[23]) begin
-      aiding_sum_high_q <= aiding_sum_high_q + AIDING_HIGH_W'(aiding_sum_low_q[LOW_W]);
-    end
-
-    if (step_q[23]) begin
-      code_low_q <= low_sum(code_addend[LOW_W-1:0], aiding_addend[LOW_W-1:0]);
-      seed_low_q <= {1'b0, seed_addend[LOW_W-1:0]} + {1'b0, aiding_inverse[LOW_W-1:0]} +
-          (LOW_W + 1)'(1);
+      aiding_total_q <= settle_chunks(aiding_fourth_q);
     end
     if (step_q[24]) begin
-      code_wide <= (ACC_W48 - 13)'(code_sum >>> 16);
-      seed_sum_q <= exact_t'({
-        seed_addend[EXACT_W:LOW_W] + aiding_inverse[EXACT_W:LOW_W] +
-            CODE_HIGH_W'(seed_low_q[LOW_W]),
-        seed_low_q[LOW_W-1:0]
-      });
-    end
-    if (step_q[25]) begin
-      seed_q <= saturate_48(seed_sum_q);
+      code_wide <= (ACC_W48 - 13)'(aiding_total >>> 16);
+      seed_q    <= saturate_48(aiding_total);
     end
     if (step_q[25]) begin
       if (code_wide < 0) begin

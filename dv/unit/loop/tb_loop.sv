@@ -10,6 +10,7 @@ module tb_loop;
 
   localparam int WORDS = 16;
   localparam int OUT_WORDS = 12;
+  localparam int MODEL_WORDS = 10;
   localparam int FLAG_BIT = 16 + FLAG_PHASE_LOCK;
   localparam real TWO_PI = 6.283185307179586;
   localparam int WINDOW_DUMPS_TB = 32;
@@ -50,6 +51,38 @@ module tb_loop;
     input int words[WORDS],
     input int mode,
     output int out[OUT_WORDS]
+  );
+
+  // The C model of dv/model, which the directed filter tests check against.
+  // Only those tests call it, so the other rows need not link it.
+  import "DPI-C" function void lmod_reset();
+  import "DPI-C" function void lmod_table(
+    input int entry,
+    input int word,
+    input int value
+  );
+  import "DPI-C" function void lmod_config(
+    input int ch,
+    input int data_enable,
+    input int bandwidth,
+    input int very_early,
+    input int very_late,
+    input int start_code,
+    input int start_carrier,
+    input int aiding,
+    input int tong,
+    input int tong_threshold,
+    input int bump,
+    input int mode
+  );
+  import "DPI-C" function void lmod_record(
+    input int words[WORDS],
+    output int out[MODEL_WORDS]
+  );
+  import "DPI-C" function void lmod_saturations(
+    output int a,
+    output int v,
+    output int c
   );
 
   // ==========================================================================
@@ -124,8 +157,8 @@ module tb_loop;
     chan_update_t update;
   } stage_write_t;
 
-  logic         [RECORD_BEATS*BEAT_W-1:0] ring_expected     [$];
-  stage_write_t                           stage_expected    [$];
+  logic         [RECORD_BEATS*BEAT_W-1:0] ring_expected       [$];
+  stage_write_t                           stage_expected      [$];
   int                                     ring_seen = 0;
   int                                     stage_seen = 0;
   int                                     watch_channel = -1;
@@ -137,7 +170,20 @@ module tb_loop;
   int                                     switches = 0;
   longint                                 first_accept = -1;
   longint                                 last_accept = 0;
-  longint                                 accept_cycles     [$];
+  longint                                 accept_cycles       [$];
+
+  // Rates the C model expects, for the channels of a directed filter test
+  typedef struct {
+    int          channel;
+    logic [31:0] carrier_rate;
+    logic [31:0] code_rate;
+  } model_rates_t;
+
+  bit           model_on = 1'b0;
+  bit           model_watch       [NUM_CHANNELS];
+  model_rates_t model_expected    [           $];
+  int           model_checked = 0;
+  int           model_out         [ MODEL_WORDS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -192,6 +238,24 @@ module tb_loop;
             errors++;
           end
           void'(stage_expected.pop_front());
+        end
+        if (model_on && model_watch[stage.channel] && stage.update.carrier_rate_valid) begin
+          if (model_expected.size() == 0) begin
+            $error("tb_loop: stage write for channel %0d without a model update", stage.channel);
+            errors++;
+          end else begin
+            model_rates_t rates;
+            rates = model_expected.pop_front();
+            model_checked++;
+            if (int'(stage.channel) != rates.channel || !stage.update.code_rate_valid ||
+                stage.update.carrier_rate !== rates.carrier_rate ||
+                stage.update.code_rate !== rates.code_rate) begin
+              $error("tb_loop: channel %0d rates %h %h, the C model gives channel %0d %h %h",
+                     stage.channel, stage.update.carrier_rate, stage.update.code_rate,
+                     rates.channel, rates.carrier_rate, rates.code_rate);
+              errors++;
+            end
+          end
         end
         if (int'(stage.channel) == watch_channel && stage.update.code_rate_valid) begin
           watch_rates++;
@@ -284,6 +348,17 @@ module tb_loop;
     last_accept = cycle;
     accept_cycles.push_back(cycle);
     lref_record(offer_words, int'(offer_mode), out);
+    if (model_on) begin
+      int ch = (offer_words[0] >> 6) & 127;
+      lmod_record(offer_words, model_out);
+      if (model_watch[ch] && (offer_words[0] & 15) == int'(REC_DUMP) && model_out[0] != 0) begin
+        model_rates_t rates;
+        rates.channel      = ch;
+        rates.carrier_rate = model_out[1];
+        rates.code_rate    = model_out[2];
+        model_expected.push_back(rates);
+      end
+    end
     if ((offer_words[0] & 15) == int'(REC_DUMP)) begin
       data[FLAG_BIT] = out[0][0];
     end
@@ -496,6 +571,7 @@ module tb_loop;
   task automatic write_table(input int entry, input int word, input logic [31:0] value);
     bandwidth_table[entry][word] = value;
     lref_table(entry, word, value);
+    if (model_on) lmod_table(entry, word, value);
   endtask
 
   function automatic logic [31:0] random_coefficient(input int shift_low, input int shift_high);
@@ -939,7 +1015,7 @@ module tb_loop;
   task automatic run_saturation();
     localparam int ENTRY = 9;
     loop_cfg_t value;
-    int        bands[3] = '{0, 2, 1};
+    int        bands [3] = '{0, 2, 1};
     random_table(4, 20);
     write_table(ENTRY, WORD_D1, 32'h0000_FFFF);
     write_table(ENTRY, WORD_D2, 32'h0000_FFFF);
@@ -979,8 +1055,8 @@ module tb_loop;
       end
     end
     drain();
-    $display("tb_loop: %0d code rates at the largest code rate, %0d below it", watch_rates - watch_low,
-             watch_low);
+    $display("tb_loop: %0d code rates at the largest code rate, %0d below it",
+             watch_rates - watch_low, watch_low);
     if (watch_rates < 150 || watch_low != 0) begin
       $error("tb_loop: the code rate left the largest code rate under an upward DLL push");
       errors++;
@@ -995,7 +1071,7 @@ module tb_loop;
     localparam real NOISE = 1000.0;
     loop_cfg_t value;
     int        ch = 40;
-    int        levels[4] = '{0, 20, 25, 30};
+    int        levels       [4] = '{0, 20, 25, 30};
     int        compared = 0;
     int        misses = 0;
     real       worst = 0.0;
@@ -1070,6 +1146,203 @@ module tb_loop;
     end
   endtask
 
+  // Code sums at and near the largest code rate. The carrier coefficients
+  // and D2 are zero, so the carrier rate, the aiding product A and c keep
+  // their start values, with c = R 2^16 - A. The first three channels have
+  // A within 128 of a multiple of 2^25 from below and a small positive DLL
+  // term T(D1, D), so the low 25 bits of c - T(D1, D), of A and the
+  // rounding 2^15 sum past 2^26 in every dump. A carry of two lost there
+  // gives a code rate 0x400 low. The other channels carry across the low
+  // bits in about half of their dumps. Carries are counted from the C
+  // model's state.
+  task automatic run_code_carry();
+    localparam int ENTRY = 6;
+    localparam int USED = 6;
+    localparam int ROUNDS = 1200;
+    localparam int BOUNDS = 5;
+    loop_cfg_t value;
+    int bands[USED] = '{0, 2, 1, 0, 2, 0};
+    logic [31:0] code_rates[USED] = '{
+        32'h8000_0000,
+        32'h8000_0000,
+        32'h4000_0000,
+        32'h7FFF_FC00,
+        32'h7FFF_FFFF,
+        32'h8000_0000
+    };
+    logic [31:0] carriers[USED] = '{
+        32'h03FF_FF80,
+        32'h05FF_FFC1,
+        32'h01FF_FFFF,
+        32'h1234_5679,
+        32'h0BAD_CAFE,
+        32'h0000_0000
+    };
+    logic [31:0] aidings[USED] = '{
+        32'h0001_0000,
+        32'h0001_0000,
+        32'h0001_0000,
+        32'hFFFF_FFFF,
+        32'h8000_0001,
+        32'hC0DE_0001
+    };
+    int bounds[BOUNDS] = '{17, 25, 26, 34, 26};
+    int carries[BOUNDS] = '{default: 0};
+    int at_limit = 0;
+    int near_limit = 0;
+
+    model_on = 1'b1;
+    lmod_reset();
+    random_table(4, 20);
+    for (int word = 0; word < 5; word++) write_table(ENTRY, word, (word == 0) ? {8'd40, 24'd0} : 0);
+    write_table(ENTRY, WORD_D1, 32'h0000_0400);
+    write_table(ENTRY, WORD_D2, 32'h0000_0000);
+    write_table(ENTRY, WORD_BANDS, {8'd40, 4'(ENTRY), 4'(ENTRY), 8'd255, 8'd0});
+    for (int index = 0; index < USED; index++) begin
+      int ch = 30 + index;
+      live.push_back(ch);
+      random_signal(ch);
+      value                    = random_config();
+      value.data_enable        = 1'b1;
+      value.bandwidth          = ENTRY;
+      value.bump_limit         = 0;
+      value.start_code_rate    = code_rates[index];
+      value.start_carrier_rate = carriers[index];
+      value.aiding             = aidings[index];
+      lmod_config(ch, value.data_enable, value.bandwidth, value.very_early, value.very_late,
+                  value.start_code_rate, value.start_carrier_rate, value.aiding, value.tong,
+                  value.tong_threshold, value.bump_limit, int'(LOOP_TRACKING));
+      model_watch[ch] = 1'b1;
+      start_channel(ch, LOOP_TRACKING, value);
+      channels[ch].band      = bands[index];
+      channels[ch].samples   = (bands[index] == 1) ? 10230 : ((bands[index] == 2) ? 40920 : 20460);
+      channels[ch].amplitude = 2.0 ** 24;
+      channels[ch].noise     = 0.0;
+      channels[ch].frequency = 0.0;
+    end
+    for (int round = 0; round < ROUNDS; round++) begin
+      int            index = round % USED;
+      int            ch = 30 + index;
+      logic   [31:0] largest;
+      longint        code;
+      longint        aid;
+      longint        mask;
+
+      // D = -1.5 x code offset in 2^-15, from 2 to 30 on the first channels
+      if (index < 3) begin
+        channels[ch].code_offset = -1.5 * real'($urandom_range(30, 2)) / 32768.0;
+      end else begin
+        channels[ch].code_offset = 0.6 * (uniform() - 0.5);
+      end
+      send_dump(ch, 0);
+      if (model_out[0] == 0) continue;
+
+      // u + 2^15 = (c - T(D1, D)) + A(Rc) + 2^15, with T(D1, D) = 1024 D
+      code = {model_out[4], model_out[3]} - 1024 * longint'(model_out[9]);
+      aid  = (longint'({1'b0, aidings[index]}) * longint'($signed(model_out[1]))) >>> 16;
+      for (int bound = 0; bound < BOUNDS - 1; bound++) begin
+        mask = (longint'(1) << bounds[bound]) - 1;
+        if ((code & mask) + (aid & mask) + 32768 > mask) carries[bound]++;
+      end
+      mask = (longint'(1) << 25) - 1;
+      if ((code & mask) + (aid & mask) + 32768 >= (longint'(1) << 26)) carries[BOUNDS-1]++;
+      largest = (channels[ch].band == 1) ? 32'h4000_0000 : 32'h8000_0000;
+      if (model_out[2] == largest) at_limit++;
+      else if (largest - model_out[2] < 32'h800) near_limit++;
+    end
+    drain();
+    $display("tb_loop: %0d code rates at the largest, %0d within 0x800 below it", at_limit,
+             near_limit);
+    $display("tb_loop: carries into bits 17, 25, 26 and 34: %0d %0d %0d %0d", carries[0],
+             carries[1], carries[2], carries[3]);
+    $display("tb_loop: %0d low 25-bit sums past 2^26", carries[BOUNDS-1]);
+    $display("tb_loop: %0d stage writes checked against the C model", model_checked);
+    if (model_checked < ROUNDS || model_expected.size() != 0) begin
+      $error("tb_loop: %0d of %0d model updates checked", model_checked, ROUNDS);
+      errors++;
+    end
+    if (at_limit < 100 || near_limit < 100) begin
+      $error("tb_loop: too few code rates at or near the largest rate");
+      errors++;
+    end
+    foreach (carries[bound]) begin
+      if (carries[bound] < 100) begin
+        $error("tb_loop: only %0d code sums carry into bit %0d", carries[bound], bounds[bound]);
+        errors++;
+      end
+    end
+  endtask
+
+  // A steady phase error of about half a cycle through K3 alone pushes the
+  // frequency-rate accumulator a past its limit after about 65,700 dumps.
+  // a must then hold at 2^47 - 1, so v and the carrier rate stay at their
+  // limits, where a wrap of a would turn the carrier rate round. The run
+  // goes on for 400 dumps after the C model first limits a.
+  task automatic run_rate_limit();
+    localparam int ENTRY = 11;
+    localparam int AFTER = 400;
+    localparam int DUMPS_MAX = 70000;
+    loop_cfg_t value;
+    int        ch = 9;
+    int        limited_a;
+    int        limited_v;
+    int        limited_c;
+    int        first = -1;
+    int        dumps = 0;
+    int        turned = 0;
+
+    model_on = 1'b1;
+    lmod_reset();
+    random_table(4, 20);
+    for (int word = 0; word < 7; word++) write_table(ENTRY, word, (word == 0) ? {8'd40, 24'd0} : 0);
+    write_table(ENTRY, WORD_K3, 32'h0000_FFFF);
+    write_table(ENTRY, WORD_BANDS, {8'd40, 4'(ENTRY), 4'(ENTRY), 8'd255, 8'd0});
+    live.push_back(ch);
+    random_signal(ch);
+    value                    = random_config();
+    value.data_enable        = 1'b1;
+    value.bandwidth          = ENTRY;
+    value.bump_limit         = 0;
+    value.start_carrier_rate = 0;
+    value.start_code_rate    = 32'h1000_0000;
+    value.aiding             = 0;
+    lmod_config(ch, value.data_enable, value.bandwidth, value.very_early, value.very_late,
+                value.start_code_rate, value.start_carrier_rate, value.aiding, value.tong,
+                value.tong_threshold, value.bump_limit, int'(LOOP_TRACKING));
+    model_watch[ch] = 1'b1;
+    start_channel(ch, LOOP_TRACKING, value);
+    channels[ch].band        = 0;
+    channels[ch].samples     = 20460;
+    channels[ch].amplitude   = 2.0 ** 20;
+    channels[ch].noise       = 0.0;
+    channels[ch].frequency   = 0.0;
+    channels[ch].phase       = 0.499 * TWO_PI;
+    channels[ch].code_offset = 0.0;
+    while (dumps < DUMPS_MAX && (first < 0 || dumps < first + AFTER)) begin
+      send_dump(ch, 0);
+      dumps++;
+      lmod_saturations(limited_a, limited_v, limited_c);
+      if (first < 0 && limited_a != 0) first = dumps;
+      if (first >= 0 && model_out[1] != 32'h7FFF_FFFF) turned++;
+    end
+    drain();
+    $display("tb_loop: a first held at its limit by dump %0d of %0d, %0d updates with a held",
+             first, dumps, limited_a);
+    $display("tb_loop: %0d stage writes checked against the C model", model_checked);
+    if (first < 0 || limited_a < AFTER) begin
+      $error("tb_loop: the frequency-rate accumulator did not reach its limit");
+      errors++;
+    end
+    if (turned != 0) begin
+      $error("tb_loop: %0d carrier rates left the limit after a was held", turned);
+      errors++;
+    end
+    if (model_checked != dumps || model_expected.size() != 0) begin
+      $error("tb_loop: %0d of %0d model updates checked", model_checked, dumps);
+      errors++;
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1093,6 +1366,8 @@ module tb_loop;
       "same_channel":   run_same_channel();
       "saturation":     run_saturation();
       "cn0_low":        run_cn0_low();
+      "code_carry":     run_code_carry();
+      "rate_limit":     run_rate_limit();
       default:          $fatal(1, "tb_loop: unknown test %s", test);
     endcase
 
