@@ -226,17 +226,29 @@ module kg_sched
   // Pick (stages A and B)
   // ==========================================================================
 
+  // The pick is flushed from a registered copy of the restart, a cycle
+  // late. A pick in the restart cycle itself is dropped by the dispatch
+  // stages, and in the cycle after it no channel is ready.
   logic any_engine_free;
   logic pick_enable;
+  logic pick_flush;
 
-  assign pick_enable = rst_n && any_engine_free && !side_request && !restart;
+  kg_clear_tree #(
+      .COPIES(1)
+  ) pick_flush_inst (
+      .clk    (clk),
+      .clear  (restart),
+      .clear_q(pick_flush)
+  );
+
+  assign pick_enable = rst_n && any_engine_free && !side_request;
 
   kg_sched_pick #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) pick_inst (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (restart),
+      .flush       (pick_flush),
       .ready       (ready),
       .behind      (behind),
       .enable      (pick_enable),
@@ -246,7 +258,7 @@ module kg_sched
   );
 
   // ==========================================================================
-  // Dispatch pipeline (stages C, D and E)
+  // Dispatch pipeline (stages C to F)
   // ==========================================================================
 
   logic            c_pass;
@@ -273,13 +285,13 @@ module kg_sched
       .first_any     (first_any)
   );
 
-  // Stages D and E
-  logic                                      e_dispatch;
-  logic                                      e_cancel;
-  logic                                      e_overrun;
-  logic       [  CHANNEL_W-1:0]              e_channel;
-  logic       [      LAG_W-1:0]              e_lag;
-  logic       [       CH_W-1:0]              e_index;
+  // Stages D to F
+  logic                                      f_dispatch;
+  logic                                      f_cancel;
+  logic                                      f_overrun;
+  logic       [  CHANNEL_W-1:0]              f_channel;
+  logic       [      LAG_W-1:0]              f_lag;
+  logic       [       CH_W-1:0]              f_index;
   logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
   logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
   logic       [NUM_ENGINES-1:0]              engine_mode_valid;
@@ -289,8 +301,27 @@ module kg_sched
   logic       [     BAND_W-1:0]              c_band;
   logic       [  TIC_SLOTS-1:0]              c_tic_pending;
 
-  assign e_index = CH_W'(e_channel);
-  assign c_band  = band_q[c_index];
+  // The band of the channel picked in stage B is read through the pick's
+  // one-hot vector, beside the channel number, so that stage C goes
+  // straight to the ring views
+  logic [BAND_W-1:0] pick_band;
+  logic [BAND_W-1:0] c_band_q;
+
+  always_comb begin
+    pick_band = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pick_band = pick_band | (pick_set[channel] ? band_q[channel] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      c_band_q <= pick_band;
+    end
+  end
+
+  assign f_index = CH_W'(f_channel);
+  assign c_band  = c_band_q;
 
   kg_sched_dispatch #(
       .NUM_ENGINES(NUM_ENGINES)
@@ -320,11 +351,11 @@ module kg_sched
       .complete_any      (complete_any),
       .tic_count         (tic.slot_count),
       .c_tic_pending     (c_tic_pending),
-      .e_dispatch        (e_dispatch),
-      .e_cancel          (e_cancel),
-      .e_overrun         (e_overrun),
-      .e_channel         (e_channel),
-      .e_lag             (e_lag),
+      .f_dispatch        (f_dispatch),
+      .f_cancel          (f_cancel),
+      .f_overrun         (f_overrun),
+      .f_channel         (f_channel),
+      .f_lag             (f_lag),
       .dispatch          (dispatch),
       .writeback_taken   (writeback_valid & writeback_ready),
       .engine_epoch      (engine_epoch),
@@ -548,6 +579,7 @@ module kg_sched
       .read_valid       (window_read_valid),
       .read_grant       (window_read_grant),
       .read_channel     (window_read_channel),
+      .status_channel   (loop_status_channel),
       .read_cfg         (cfg_rdata),
       .read_epoch       (state_rdata.epoch),
       .read_code_rate   (state_rdata.code_rate),
@@ -587,11 +619,11 @@ module kg_sched
       .c_valid             (c_valid_q),
       .c_index             (c_index),
       .c_pass              (c_pass),
-      .e_dispatch          (e_dispatch),
-      .e_cancel            (e_cancel),
-      .e_overrun           (e_overrun),
-      .e_index             (e_index),
-      .e_lag               (e_lag),
+      .f_dispatch          (f_dispatch),
+      .f_cancel            (f_cancel),
+      .f_overrun           (f_overrun),
+      .f_index             (f_index),
+      .f_lag               (f_lag),
       .wb_commit           (wb_commit),
       .wb_index            (wb_index),
       .wb_overrun          (wb_overrun),
@@ -708,7 +740,6 @@ module kg_sched
       .loop_cfg         (loop_cfg)
   );
 
-  assign loop_status_channel = window_read_channel;
 
   // ==========================================================================
   // Status

@@ -119,9 +119,9 @@ module kg_sched_checker
         written_back[engine] |-> (jobs_q != '0))
     else $error("kg_sched_checker: engine %0d wrote back a job it was not given", engine);
 
-    // Valid holds until the engine takes the block
+    // Valid holds until the engine takes the block, or a restart drops it
     assert property (@(posedge clk) disable iff (!rst_n || restart)
-        (dispatch_valid[engine] && !dispatch_ready[engine]) |=>
+        (dispatch_valid[engine] && !dispatch_ready[engine] && !restart) |=>
         (dispatch_valid[engine] && $stable(
         dispatch_channel[engine]
     )));

@@ -134,12 +134,31 @@ module kg_sched_control
     return index[0];
   endfunction
 
+  // The blocked flag of the channel at the port is looked up a cycle ahead,
+  // so that ready does not wait on a channel select of the port's data. A
+  // START is taken once it has been presented for a cycle with the
+  // sequencer idle, because only the sequencer's own steps can block a
+  // channel that is not blocked.
   logic start_take;
+  logic start_wait;
   logic start_in_range;
+  logic start_settled;
+  logic start_presented_q;
+  logic start_blocked_q;
+  logic idle_q;
 
+  always_ff @(posedge clk) begin
+    start_presented_q <= start_valid && !start_ready;
+    start_blocked_q   <= start_blocked[CH_W'(start_channel)];
+    idle_q            <= (state_q == ST_IDLE);
+  end
+
+  // Other work waits for the lookup of a START just presented
   assign start_in_range = (32'(start_channel) < NUM_CHANNELS);
-  assign start_take     = (state_q == ST_IDLE) && start_valid && start_in_range &&
-      !start_blocked[CH_W'(start_channel)];
+  assign start_settled = idle_q && start_presented_q;
+  assign start_wait = start_valid && !start_settled;
+  assign start_take     = (state_q == ST_IDLE) && start_settled && start_valid && start_in_range &&
+      !start_blocked_q;
   assign start_ready = rst_n && start_take;
 
   // ==========================================================================
@@ -361,6 +380,8 @@ module kg_sched_control
         ST_IDLE: begin
           if (start_take) begin
             state_q <= ST_START_READ;
+          end else if (start_wait) begin
+            state_q <= ST_IDLE;
           end else if (stop_wanted) begin
             state_q <= ST_STOP_READ;
           end else if (command_wanted || loop_wanted) begin
@@ -480,23 +501,38 @@ module kg_sched_control
   assign slew_write_channel = channel_q;
   assign slew_write_data    = position_q;
 
-  always_comb begin
-    request_valid = 1'b0;
-    request_kind  = STAGE_NEXT;
-    request_epoch = epoch_q;
+  // The request flag and kind are registers of their own, set on the way
+  // into the request states, so that the stage request queue does not wait
+  // on a state decode.
+  logic           request_valid_q;
+  stage_request_e request_kind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_START_WRITE: request_valid_q <= state_write_grant;
+        ST_STOP_DATA: request_valid_q <= (halt_q == HALT_COMMAND);
+        ST_STOP_RECORD: request_valid_q <= record_ready;
+        ST_START_REQUEST, ST_STOP_FINAL, ST_STOP_RETIRE: request_valid_q <= !request_grant;
+        default: request_valid_q <= 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
     case (state_q)
-      ST_START_REQUEST: request_valid = 1'b1;
-      ST_STOP_FINAL: begin
-        request_valid = 1'b1;
-        request_kind  = STAGE_FINAL;
-      end
-      ST_STOP_RETIRE: begin
-        request_valid = 1'b1;
-        request_kind  = STAGE_RETIRE;
-      end
-      default: ;
+      ST_START_WRITE: request_kind_q <= STAGE_NEXT;
+      ST_STOP_DATA:   request_kind_q <= STAGE_FINAL;
+      ST_STOP_RECORD: request_kind_q <= STAGE_RETIRE;
+      default:        ;
     endcase
   end
+
+  assign request_valid   = request_valid_q;
+  assign request_kind    = request_kind_q;
+  assign request_epoch   = epoch_q;
   assign request_channel = channel_q;
 
   logic [7:0] halt_reason;

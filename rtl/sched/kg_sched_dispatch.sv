@@ -42,12 +42,12 @@ module kg_sched_dispatch
     input logic [    TIC_SLOTS-1:0][COUNT_W-1:0] tic_count,
     input logic [    TIC_SLOTS-1:0]              c_tic_pending,
 
-    // Decision of stage E
-    output logic                 e_dispatch,
-    output logic                 e_cancel,
-    output logic                 e_overrun,
-    output logic [CHANNEL_W-1:0] e_channel,
-    output logic [    LAG_W-1:0] e_lag,
+    // Decision of stage E, applied in stage F
+    output logic                 f_dispatch,
+    output logic                 f_cancel,
+    output logic                 f_overrun,
+    output logic [CHANNEL_W-1:0] f_channel,
+    output logic [    LAG_W-1:0] f_lag,
 
     kg_if_dispatch.scheduler dispatch[NUM_ENGINES],
 
@@ -74,12 +74,28 @@ module kg_sched_dispatch
   logic [   NUM_ENGINES-1:0]                reserved_q;
   logic [ENGINE_INDEX_W-1:0]                free_engine;
   logic [ENGINE_INDEX_W-1:0]                c_engine_q;
-  logic [ENGINE_INDEX_W-1:0]                e_engine;
+  logic [ENGINE_INDEX_W-1:0]                f_engine_q;
   logic [   NUM_ENGINES-1:0]                engine_free;
   logic                                     c_cancel;
 
+  // The engines' ready flags are taken a cycle late for the pick. An engine
+  // that took a block in the cycle before may have dropped its ready since,
+  // so it counts as busy in that cycle.
+  logic [NUM_ENGINES-1:0] dispatch_ready_q;
+  logic [NUM_ENGINES-1:0] dispatch_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_ready_q <= '0;
+      dispatch_taken_q <= '0;
+    end else begin
+      dispatch_ready_q <= dispatch_ready;
+      dispatch_taken_q <= out_valid & dispatch_ready;
+    end
+  end
+
   assign c_cancel        = c_valid && !c_pass;
-  assign engine_free     = dispatch_ready & ~reserved_q & ~out_valid;
+  assign engine_free     = dispatch_ready_q & ~dispatch_taken_q & ~reserved_q & ~out_valid;
   assign any_engine_free = engine_free != '0;
 
   always_comb begin
@@ -99,8 +115,8 @@ module kg_sched_dispatch
       end else if (pick_valid && free_engine == ENGINE_INDEX_W'(engine)) begin
         reserved_q[engine] <= 1'b1;
       end else if ((c_cancel && c_engine_q == ENGINE_INDEX_W'(engine)) ||
-                   ((e_dispatch || e_cancel || e_overrun) &&
-                    e_engine == ENGINE_INDEX_W'(engine))) begin
+                   ((f_dispatch || f_cancel || f_overrun) &&
+                    f_engine_q == ENGINE_INDEX_W'(engine))) begin
         reserved_q[engine] <= 1'b0;
       end
     end
@@ -129,9 +145,8 @@ module kg_sched_dispatch
   // Stage D
   // ==========================================================================
 
-  // The band comes from the channel flags in stage C, so that the RAM words
-  // of stage D go straight into the subtractors. A completion in stages D
-  // and E is added to the lag afterwards.
+  // The band comes from the channel flags in stage C. A completion in
+  // stages D to F is added to the lag afterwards.
   logic                            d_valid_q;
   logic       [     CHANNEL_W-1:0] d_channel_q;
   logic       [ENGINE_INDEX_W-1:0] d_engine_q;
@@ -144,6 +159,7 @@ module kg_sched_dispatch
   logic                            d_ring_valid_q;
   chan_cfg_t                       d_cfg;
   logic       [     TIC_SLOTS-1:0] d_tic_pending_q;
+  logic       [     TIC_SLOTS-1:0][INDEX_W-1:0] d_tic_sample_q;
   logic       [ BLOCK_INDEX_W-1:0] d_block;
   logic                            d_pulse;
 
@@ -167,19 +183,22 @@ module kg_sched_dispatch
       d_first_q        <= c_first;
       d_ring_valid_q   <= c_ring_valid;
       d_tic_pending_q  <= c_tic_pending;
+      for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+        d_tic_sample_q[slot] <= tic_count[slot] >> decim_shift(band_e'(c_band));
+      end
     end
   end
 
   // The TIC given with a block is the pending one whose sample lies in it.
-  // No block holds the samples of two TICs.
-  logic [TIC_SLOTS-1:0][INDEX_W-1:0] d_tic_sample;
-  logic [TIC_SLOTS-1:0]              d_tic_hit;
+  // No block holds the samples of two TICs. The samples are taken in stage
+  // C with the pending bits, and a slot with a pending channel keeps its
+  // count until then.
+  logic [TIC_SLOTS-1:0] d_tic_hit;
 
   always_comb begin
     for (int slot = 0; slot < TIC_SLOTS; slot++) begin
-      d_tic_sample[slot] = tic_count[slot] >> decim_shift(band_e'(d_band_q));
       d_tic_hit[slot] = d_tic_pending_q[slot] &&
-          (d_tic_sample[slot][INDEX_W-1:BLOCK_SHIFT] == d_block);
+          (d_tic_sample_q[slot][INDEX_W-1:BLOCK_SHIFT] == d_block);
     end
   end
 
@@ -191,7 +210,11 @@ module kg_sched_dispatch
   logic loop_epoch_match;
   logic loop_mode_ok;
 
-  assign loop_epoch_match = (loop_rdata.epoch == state_rdata.epoch + 1'b1);
+  // The loop epoch must be the one after the state's, tested on the RAM
+  // outputs without an incrementer
+  assign loop_epoch_match = block_follows(
+      block_index_t'(loop_rdata.epoch), block_index_t'(state_rdata.epoch), EPOCH_W
+  );
 
   // A rate command applied at the boundary before also holds at this one,
   // because the loop rate staged for it was worked out before the command.
@@ -226,10 +249,8 @@ module kg_sched_dispatch
   logic                                e_loop_ok_q;
   logic                                e_ring_valid_q;
   logic                                e_pulse_q;
-  logic           [          PART_W:0] e_newest_low_q;
-  logic           [       UPPER_W-1:0] e_newest_high_q;
-  logic           [          PART_W:0] e_first_low_q;
-  logic           [       UPPER_W-1:0] e_first_high_q;
+  logic           [ BLOCK_INDEX_W-1:0] e_newest_q;
+  logic           [ BLOCK_INDEX_W-1:0] e_first_q;
   logic           [ BLOCK_INDEX_W-1:0] e_block_q;
   logic           [       INDEX_W-1:0] e_tic_sample_q;
   logic                                e_tic_valid_q;
@@ -255,46 +276,151 @@ module kg_sched_dispatch
       e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok;
       e_ring_valid_q   <= d_ring_valid_q;
       e_pulse_q        <= d_pulse;
-      e_newest_low_q   <= {1'b0, d_newest_q[PART_W-1:0]} - {1'b0, d_block[PART_W-1:0]};
-      e_newest_high_q  <= d_newest_q[BLOCK_INDEX_W-1:PART_W];
-      e_first_low_q    <= {1'b0, d_block[PART_W-1:0]} - {1'b0, d_first_q[PART_W-1:0]};
-      e_first_high_q   <= d_first_q[BLOCK_INDEX_W-1:PART_W];
+      e_newest_q       <= d_newest_q;
+      e_first_q        <= d_first_q;
       e_block_q        <= d_block;
-      e_tic_sample_q   <= d_tic_hit[1] ? d_tic_sample[1] : d_tic_sample[0];
+      e_tic_sample_q   <= d_tic_hit[1] ? d_tic_sample_q[1] : d_tic_sample_q[0];
       e_tic_valid_q    <= d_tic_hit != '0;
     end
   end
 
   // Distances and decision
-  logic [BLOCK_INDEX_W-1:0] distance;
-  logic [BLOCK_INDEX_W-1:0] from_first;
+  // The 54-bit distances are never formed. Their signs come from tree
+  // compares, and the tests on their upper bits from equality and
+  // successor tests, which need no carry chain.
+  localparam int MSB = BLOCK_INDEX_W - 1;
+  localparam int LAG_SHIFT = LAG_W - 1;
+  localparam int INTACT_SHIFT = 3;
+
+  if (LAG_INTACT >= (1 << INTACT_SHIFT)) begin : gen_intact_check
+    $error("kg_sched_dispatch: LAG_INTACT must be below %0d", 1 << INTACT_SHIFT);
+  end
+
+  logic                     newest_behind;
+  logic                     first_ahead;
+  logic                     lag_borrow;
+  logic                     lag_zeros;
+  logic                     lag_ones;
+  logic                     lag_fits;
+  logic                     intact_borrow;
+  logic                     intact;
+  logic [     LAG_W-1:0]    lag_low;
+  logic [INTACT_SHIFT-1:0]  intact_low;
+  logic [BLOCK_INDEX_W-1:0] newest_lag_high;
+  logic [BLOCK_INDEX_W-1:0] block_lag_high;
+  logic [BLOCK_INDEX_W-1:0] newest_intact_high;
+  logic [BLOCK_INDEX_W-1:0] block_intact_high;
   logic                     complete;
   logic                     overrun;
-  logic                     behind_first;
-  logic [        LAG_W-1:0] lag_saturated;
   logic                     e_pulse;
 
-  assign distance = finish_distance(
-      e_newest_low_q, e_newest_high_q, e_block_q[BLOCK_INDEX_W-1:PART_W]
-  );
-  assign from_first = finish_distance(
-      e_first_low_q, e_block_q[BLOCK_INDEX_W-1:PART_W], e_first_high_q
-  );
+  // Sign of newest - block, and of block - first
+  assign newest_behind = e_newest_q[MSB] ^ e_block_q[MSB] ^
+      block_less(e_newest_q, e_block_q, BLOCK_INDEX_W - 1);
+  assign first_ahead = e_block_q[MSB] ^ e_first_q[MSB] ^
+      block_less(e_block_q, e_first_q, BLOCK_INDEX_W - 1);
 
-  assign complete = e_ring_valid_q && !distance[BLOCK_INDEX_W-1];
-  assign behind_first = from_first[BLOCK_INDEX_W-1];
-  assign overrun = complete && (behind_first || (distance > BLOCK_INDEX_W'(LAG_INTACT)));
-  assign lag_saturated = e_ring_valid_q ? saturate(distance) : LAG_MIN;
+  // Distance within the lag range: its bits from LAG_SHIFT up all equal
+  assign lag_low         = e_newest_q[LAG_W-1:0] - e_block_q[LAG_W-1:0];
+  assign lag_borrow      = block_less(e_newest_q, e_block_q, LAG_SHIFT);
+  assign newest_lag_high = e_newest_q >> LAG_SHIFT;
+  assign block_lag_high  = e_block_q >> LAG_SHIFT;
+  assign lag_zeros = lag_borrow ?
+      block_follows(newest_lag_high, block_lag_high, BLOCK_INDEX_W - LAG_SHIFT) :
+      (newest_lag_high == block_lag_high);
+  assign lag_ones = lag_borrow ? (newest_lag_high == block_lag_high) :
+      block_follows(block_lag_high, newest_lag_high, BLOCK_INDEX_W - LAG_SHIFT);
+  assign lag_fits = lag_zeros || lag_ones;
+
+  // Distance from 0 to LAG_INTACT
+  assign intact_low         = e_newest_q[INTACT_SHIFT-1:0] - e_block_q[INTACT_SHIFT-1:0];
+  assign intact_borrow      = block_less(e_newest_q, e_block_q, INTACT_SHIFT);
+  assign newest_intact_high = e_newest_q >> INTACT_SHIFT;
+  assign block_intact_high  = e_block_q >> INTACT_SHIFT;
+  assign intact = (intact_borrow ?
+      block_follows(newest_intact_high, block_intact_high, BLOCK_INDEX_W - INTACT_SHIFT) :
+      (newest_intact_high == block_intact_high)) &&
+      (intact_low <= INTACT_SHIFT'(LAG_INTACT));
+
+  assign complete = e_ring_valid_q && !newest_behind;
+  assign overrun = complete && (first_ahead || !intact);
   assign e_pulse = (complete_any[e_cfg_q.band] || e_pulse_q) && e_ring_valid_q;
 
-  assign e_dispatch = e_valid_q && complete && !overrun;
-  assign e_cancel = e_valid_q && !complete;
-  assign e_overrun = e_valid_q && overrun;
-  assign e_channel = e_channel_q;
-  assign e_engine = e_engine_q;
-  // The lag is only written on a dispatch or a cancel, and of those only a
-  // dispatch is complete, so the overrun test stays off the lag.
-  assign e_lag = lag_saturated - LAG_W'(complete) + LAG_W'(e_pulse);
+  // ==========================================================================
+  // Stage F
+  // ==========================================================================
+
+  // The decision is registered and applied a cycle later, in the flags and
+  // the dispatch registers, so that the distance logic drives only a few
+  // flops. The channel stays held and the engine reserved until then. The
+  // lag is the saturated distance, less the block if it is complete, plus a
+  // completion in stages D to F. It is only written on a dispatch or a
+  // cancel, and of those only a dispatch is complete, so the overrun test
+  // stays off it.
+  logic             f_dispatch_q;
+  logic             f_cancel_q;
+  logic             f_overrun_q;
+  logic [CHANNEL_W-1:0] f_channel_q;
+  logic [LAG_W-1:0] f_lag_low_q;
+  logic             f_in_range_q;
+  logic             f_negative_q;
+  logic             f_ring_valid_q;
+  logic             f_pulse_q;
+  logic [BAND_W-1:0] f_band_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      f_dispatch_q <= 1'b0;
+      f_cancel_q   <= 1'b0;
+      f_overrun_q  <= 1'b0;
+    end else begin
+      f_dispatch_q <= e_valid_q && complete && !overrun;
+      f_cancel_q   <= e_valid_q && !complete;
+      f_overrun_q  <= e_valid_q && overrun;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_valid_q) begin
+      f_channel_q    <= e_channel_q;
+      f_engine_q     <= e_engine_q;
+      f_lag_low_q    <= lag_low;
+      f_in_range_q   <= lag_fits;
+      f_negative_q   <= newest_behind;
+      f_ring_valid_q <= e_ring_valid_q;
+      f_pulse_q      <= e_pulse;
+      f_band_q       <= e_cfg_q.band;
+    end
+  end
+
+  assign f_dispatch = f_dispatch_q;
+  assign f_cancel   = f_cancel_q;
+  assign f_overrun  = f_overrun_q;
+  assign f_channel  = f_channel_q;
+
+  logic [LAG_W-1:0] lag_down;
+  logic [LAG_W-1:0] lag_up;
+  logic             f_pulse;
+
+  assign lag_down = f_lag_low_q - 1'b1;
+  assign lag_up   = f_lag_low_q + 1'b1;
+  assign f_pulse  = (complete_any[f_band_q] || f_pulse_q) && f_ring_valid_q;
+
+  always_comb begin
+    if (!f_ring_valid_q) begin
+      f_lag = LAG_MIN;
+    end else if (f_in_range_q) begin
+      if (f_lag_low_q[LAG_W-1]) begin
+        f_lag = f_pulse ? lag_up : f_lag_low_q;
+      end else begin
+        f_lag = f_pulse ? f_lag_low_q : lag_down;
+      end
+    end else if (f_negative_q) begin
+      f_lag = f_pulse ? LAG_MIN + 1'b1 : LAG_MIN;
+    end else begin
+      f_lag = f_pulse ? LAG_MAX : LAG_MAX - 1'b1;
+    end
+  end
 
   // Stage merge
   chan_update_t merged;
@@ -314,16 +440,21 @@ module kg_sched_dispatch
 
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
-    logic [EPOCH_W-1:0] next_epoch;
     logic               mode_valid;
     loop_mode_e         mode;
     logic [1:0]         rate_command;
+  } given_t;
+
+  typedef struct packed {
+    given_t             given;
+    logic [EPOCH_W-1:0] next_epoch;
   } job_t;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_dispatch
     logic                             load;
+    logic                             fill;
     logic                             handshake;
-    job_t                             out_job_q;
+    given_t                           out_job_q;
     job_t                             job_q          [ENGINE_JOBS];
     logic                             take_q;
     logic                             give_q;
@@ -347,7 +478,8 @@ module kg_sched_dispatch
     assign dispatch[engine].tic_sample   = out_tic_sample;
     assign dispatch[engine].tic_valid    = out_tic_valid;
 
-    assign load                          = e_dispatch && (e_engine_q == ENGINE_INDEX_W'(engine));
+    assign load                          = f_dispatch_q && (f_engine_q == ENGINE_INDEX_W'(engine));
+    assign fill                          = e_valid_q && (e_engine_q == ENGINE_INDEX_W'(engine));
     assign handshake                     = out_valid[engine] && dispatch_ready[engine];
 
     always_ff @(posedge clk) begin
@@ -360,8 +492,12 @@ module kg_sched_dispatch
       end
     end
 
+    // The job registers are filled by every stage E block of this engine,
+    // dispatched or not, and the stage F decision sets only the valid flag.
+    // The engine is reserved from the pick to stage F, so no waiting job is
+    // overwritten.
     always_ff @(posedge clk) begin
-      if (load) begin
+      if (fill) begin
         out_channel[engine]  <= e_channel_q;
         out_block            <= e_block_q;
         out_start            <= !e_state_q.started;
@@ -371,7 +507,6 @@ module kg_sched_dispatch
         out_tic_sample       <= e_tic_sample_q;
         out_tic_valid        <= e_tic_valid_q;
         out_job_q.epoch      <= merged.epoch;
-        out_job_q.next_epoch <= merged.epoch + 1'b1;
         out_job_q.mode_valid <= merged.loop_mode_valid;
         out_job_q.mode       <= merged.loop_mode;
         out_job_q.rate_command[RATE_CARRIER] <= e_command_q.valid &&
@@ -398,17 +533,19 @@ module kg_sched_dispatch
       end
     end
 
+    // The epoch after the job's is added here, off the merge
     always_ff @(posedge clk) begin
       if (handshake) begin
-        job_q[take_q] <= out_job_q;
+        job_q[take_q].given      <= out_job_q;
+        job_q[take_q].next_epoch <= out_job_q.epoch + 1'b1;
       end
     end
 
-    assign engine_epoch[engine]      = job_q[give_q].epoch;
+    assign engine_epoch[engine]      = job_q[give_q].given.epoch;
     assign engine_next_epoch[engine] = job_q[give_q].next_epoch;
-    assign engine_mode_valid[engine] = job_q[give_q].mode_valid;
-    assign engine_mode[engine]       = job_q[give_q].mode;
-    assign engine_rate_command[engine] = job_q[give_q].rate_command;
+    assign engine_mode_valid[engine] = job_q[give_q].given.mode_valid;
+    assign engine_mode[engine]       = job_q[give_q].given.mode;
+    assign engine_rate_command[engine] = job_q[give_q].given.rate_command;
   end
 
 endmodule

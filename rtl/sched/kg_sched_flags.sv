@@ -23,11 +23,11 @@ module kg_sched_flags
     input  logic                            c_valid,
     input  logic [$clog2(NUM_CHANNELS)-1:0] c_index,
     output logic                            c_pass,
-    input  logic                            e_dispatch,
-    input  logic                            e_cancel,
-    input  logic                            e_overrun,
-    input  logic [$clog2(NUM_CHANNELS)-1:0] e_index,
-    input  logic [               LAG_W-1:0] e_lag,
+    input  logic                            f_dispatch,
+    input  logic                            f_cancel,
+    input  logic                            f_overrun,
+    input  logic [$clog2(NUM_CHANNELS)-1:0] f_index,
+    input  logic [               LAG_W-1:0] f_lag,
 
     // Write-back
     input logic                                  wb_commit,
@@ -249,149 +249,179 @@ module kg_sched_flags
   // Channel flag updates
   // ==========================================================================
 
+  // The per-channel fields clear from registered copies of the reset, a
+  // cycle after the flags. Until then every reader of a field is held off
+  // by a flag (active, halting) or by the window's sequencer, and nothing
+  // that writes a field can happen in the first cycle after a reset.
+  localparam int CLEAR_GROUP = 8;
+  localparam int CLEAR_COPIES = (NUM_CHANNELS + CLEAR_GROUP - 1) / CLEAR_GROUP;
+
+  logic [CLEAR_COPIES-1:0] field_clear;
+
+  kg_clear_tree #(
+      .COPIES(CLEAR_COPIES)
+  ) clear_tree_inst (
+      .clk    (clk),
+      .clear  (!rst_n),
+      .clear_q(field_clear)
+  );
+
+  // The updates run in reset too, and the reset below overrides them, so
+  // that the reset is not an enable of the update logic
   always_ff @(posedge clk) begin
+    // Lag follows block completions
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (band_first_any[band_q[channel]]) begin
+        lag_q[channel] <= '0;
+      end else if (complete_any[band_q[channel]] && $signed(lag[channel]) != LAG_MAX) begin
+        lag_q[channel] <= lag[channel] + 1'b1;
+      end else begin
+        lag_q[channel] <= lag[channel];
+      end
+    end
+
+    // Pick, cancel and dispatch
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (pick_set[channel]) held_q[channel] <= 1'b1;
+    end
+    if (c_cancel) begin
+      held_q[c_index] <= 1'b0;
+    end
+    if (f_dispatch || f_cancel) begin
+      lag_q[f_index] <= f_lag;
+    end
+    if (f_cancel) begin
+      held_q[f_index] <= 1'b0;
+    end
+
+    // Write-back
+    if (wb_commit) begin
+      held_q[wb_index] <= 1'b0;
+      if (wb_overrun) begin
+        halting_q[wb_index]   <= 1'b1;
+        halt_kind_q[wb_index] <= HALT_OVERRUN;
+      end else if (wb_stopped) begin
+        halting_q[wb_index]   <= 1'b1;
+        halt_kind_q[wb_index] <= HALT_COMMAND;
+      end else begin
+        mode_q[wb_index] <= wb_mode_after;
+      end
+    end
+
+    // Stage requests and answers
+    if (request_push) begin
+      outstanding_q[request_index] <= 1'b1;
+    end
+    if (answer_valid) begin
+      outstanding_q[answer_index] <= 1'b0;
+      if (answer_slew) begin
+        slew_command_q[answer_index] <= 1'b1;
+      end
+    end
+    // A dump of a tracking or Tong channel owes one loop update, and the
+    // channel is neither dispatched nor stopped until it is written.
+    if (loop_owed) begin
+      loop_pending_q[loop_owed_index] <= 1'b1;
+    end
+    if (loop_valid) begin
+      loop_written_q[loop_index] <= 1'b1;
+      loop_pending_q[loop_index] <= 1'b0;
+      if (loop_slew) begin
+        slew_loop_q[loop_index] <= 1'b1;
+      end
+    end
+    if (slewed) begin
+      if (slewed_loop) begin
+        slew_loop_q[slewed_index] <= 1'b0;
+      end else begin
+        slew_command_q[slewed_index] <= 1'b0;
+      end
+    end
+
+    // Start
+    if (start_queued && int'(start_queued_channel) < NUM_CHANNELS) begin
+      queued_q[CH_W'(start_queued_channel)] <= 1'b1;
+    end
+    if (start_handshake) begin
+      starting_q[start_index] <= 1'b1;
+      queued_q[start_index]   <= 1'b0;
+    end
+    if (start_done) begin
+      starting_q <= '0;
+    end
+    if (started) begin
+      active_q[started_index]       <= 1'b1;
+      band_q[started_index]         <= started_band;
+      mode_q[started_index]         <= started_mode;
+      outstanding_q[started_index]  <= 1'b1;
+      halting_q[started_index]      <= 1'b0;
+      slew_command_q[started_index] <= 1'b0;
+      slew_loop_q[started_index]    <= 1'b0;
+      loop_pending_q[started_index] <= 1'b0;
+      loop_written_q[started_index] <= 1'b0;
+    end
+
+    // Stop. A START refused by the configuration checks leaves the band of
+    // its configuration, which the time unit compares and records for it.
+    if (stopped) begin
+      last_reason_q[stopped_index] <= stopped_reason[2:0];
+    end
+    if (stopped && stopped_reason == REASON_CONFIG) begin
+      band_q[stopped_index] <= started_band;
+    end
+    if (stop_counts) begin
+      active_q[stopped_index]  <= 1'b0;
+      halting_q[stopped_index] <= 1'b0;
+    end
+    // Each channel increments its own count, so no count is read through
+    // a channel select
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (stop_counts && stopped_reason == REASON_OVERRUN && stopped_index == CH_W'(channel) &&
+          overrun_stops_q[channel] != '1) begin
+        overrun_stops_q[channel] <= overrun_stops_q[channel] + 1'b1;
+      end
+    end
+
+    // Timebase restart stops every active channel
+    if (restart) begin
+      held_q <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (active_q[channel] && !halting_q[channel]) begin
+          halting_q[channel]   <= 1'b1;
+          halt_kind_q[channel] <= HALT_TIMEBASE;
+        end
+      end
+    end
+
+    // An overrun found in stage E is applied in stage F, after the
+    // restart, because the channel would have been halting already
+    if (f_overrun) begin
+      held_q[f_index]      <= 1'b0;
+      halting_q[f_index]   <= 1'b1;
+      halt_kind_q[f_index] <= HALT_OVERRUN;
+    end
+
     if (!rst_n) begin
-      active_q        <= '0;
-      queued_q        <= '0;
-      starting_q      <= '0;
-      held_q          <= '0;
-      halting_q       <= '0;
-      outstanding_q   <= '0;
-      slew_command_q  <= '0;
-      slew_loop_q     <= '0;
-      loop_pending_q  <= '0;
-      loop_written_q  <= '0;
-      lag_q           <= '0;
-      band_q          <= '0;
-      mode_q          <= '{default: LOOP_OPEN};
-      halt_kind_q     <= '{default: HALT_COMMAND};
-      overrun_stops_q <= '0;
-      last_reason_q   <= '0;
-    end else begin
+      active_q       <= '0;
+      queued_q       <= '0;
+      starting_q     <= '0;
+      held_q         <= '0;
+      halting_q      <= '0;
+      outstanding_q  <= '0;
+      slew_command_q <= '0;
+      slew_loop_q    <= '0;
+      loop_pending_q <= '0;
+      loop_written_q <= '0;
+    end
 
-      // Lag follows block completions
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (band_first_any[band_q[channel]]) begin
-          lag_q[channel] <= '0;
-        end else if (complete_any[band_q[channel]] && $signed(lag[channel]) != LAG_MAX) begin
-          lag_q[channel] <= lag[channel] + 1'b1;
-        end else begin
-          lag_q[channel] <= lag[channel];
-        end
-      end
-
-      // Pick, cancel and dispatch
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (pick_set[channel]) held_q[channel] <= 1'b1;
-      end
-      if (c_cancel) begin
-        held_q[c_index] <= 1'b0;
-      end
-      if (e_cancel || e_dispatch) begin
-        lag_q[e_index] <= e_lag;
-      end
-      if (e_cancel) begin
-        held_q[e_index] <= 1'b0;
-      end
-      if (e_overrun) begin
-        held_q[e_index]      <= 1'b0;
-        halting_q[e_index]   <= 1'b1;
-        halt_kind_q[e_index] <= HALT_OVERRUN;
-      end
-
-      // Write-back
-      if (wb_commit) begin
-        held_q[wb_index] <= 1'b0;
-        if (wb_overrun) begin
-          halting_q[wb_index]   <= 1'b1;
-          halt_kind_q[wb_index] <= HALT_OVERRUN;
-        end else if (wb_stopped) begin
-          halting_q[wb_index]   <= 1'b1;
-          halt_kind_q[wb_index] <= HALT_COMMAND;
-        end else begin
-          mode_q[wb_index] <= wb_mode_after;
-        end
-      end
-
-      // Stage requests and answers
-      if (request_push) begin
-        outstanding_q[request_index] <= 1'b1;
-      end
-      if (answer_valid) begin
-        outstanding_q[answer_index] <= 1'b0;
-        if (answer_slew) begin
-          slew_command_q[answer_index] <= 1'b1;
-        end
-      end
-      // A dump of a tracking or Tong channel owes one loop update, and the
-      // channel is neither dispatched nor stopped until it is written.
-      if (loop_owed) begin
-        loop_pending_q[loop_owed_index] <= 1'b1;
-      end
-      if (loop_valid) begin
-        loop_written_q[loop_index] <= 1'b1;
-        loop_pending_q[loop_index] <= 1'b0;
-        if (loop_slew) begin
-          slew_loop_q[loop_index] <= 1'b1;
-        end
-      end
-      if (slewed) begin
-        if (slewed_loop) begin
-          slew_loop_q[slewed_index] <= 1'b0;
-        end else begin
-          slew_command_q[slewed_index] <= 1'b0;
-        end
-      end
-
-      // Start
-      if (start_queued && int'(start_queued_channel) < NUM_CHANNELS) begin
-        queued_q[CH_W'(start_queued_channel)] <= 1'b1;
-      end
-      if (start_handshake) begin
-        starting_q[start_index] <= 1'b1;
-        queued_q[start_index]   <= 1'b0;
-      end
-      if (start_done) begin
-        starting_q <= '0;
-      end
-      if (started) begin
-        active_q[started_index]       <= 1'b1;
-        band_q[started_index]         <= started_band;
-        mode_q[started_index]         <= started_mode;
-        outstanding_q[started_index]  <= 1'b1;
-        halting_q[started_index]      <= 1'b0;
-        slew_command_q[started_index] <= 1'b0;
-        slew_loop_q[started_index]    <= 1'b0;
-        loop_pending_q[started_index] <= 1'b0;
-        loop_written_q[started_index] <= 1'b0;
-      end
-
-      // Stop
-      if (stopped) begin
-        last_reason_q[stopped_index] <= stopped_reason[2:0];
-      end
-      if (stop_counts) begin
-        active_q[stopped_index]  <= 1'b0;
-        halting_q[stopped_index] <= 1'b0;
-      end
-      // Each channel increments its own count, so no count is read through
-      // a channel select
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (stop_counts && stopped_reason == REASON_OVERRUN && stopped_index == CH_W'(channel) &&
-            overrun_stops_q[channel] != '1) begin
-          overrun_stops_q[channel] <= overrun_stops_q[channel] + 1'b1;
-        end
-      end
-
-      // Timebase restart stops every active channel
-      if (restart) begin
-        held_q <= '0;
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          if (active_q[channel] && !halting_q[channel]) begin
-            halting_q[channel]   <= 1'b1;
-            halt_kind_q[channel] <= HALT_TIMEBASE;
-          end
-        end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (field_clear[channel/CLEAR_GROUP]) begin
+        lag_q[channel]           <= '0;
+        band_q[channel]          <= '0;
+        mode_q[channel]          <= LOOP_OPEN;
+        halt_kind_q[channel]     <= HALT_COMMAND;
+        overrun_stops_q[channel] <= '0;
+        last_reason_q[channel]   <= '0;
       end
     end
   end

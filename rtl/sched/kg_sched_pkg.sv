@@ -169,36 +169,60 @@ package kg_sched_pkg;
   // ==========================================================================
 
   localparam int PART_W = BLOCK_INDEX_W / 3;
-  localparam int UPPER_W = BLOCK_INDEX_W - PART_W;
 
-  // The 54-bit block distances are taken in three parts. The low part is
-  // subtracted in stage D, and the two upper parts in stage E side by side,
-  // each with and without a borrow, so no stage holds more than 18 bits of
-  // carry chain.
-  function automatic logic [BLOCK_INDEX_W-1:0] finish_distance(
-      input logic [PART_W:0] low, input logic [UPPER_W-1:0] minuend,
-      input logic [UPPER_W-1:0] subtrahend);
-    logic [PART_W:0] middle_plain;
-    logic [PART_W:0] middle_borrow;
-    logic [PART_W:0] middle;
-    logic [UPPER_W-PART_W-1:0] top_plain;
-    logic [UPPER_W-PART_W-1:0] top_borrow;
-    logic [UPPER_W-PART_W-1:0] top;
+  // The tests below look at the low width bits of their operands, and are
+  // written without a carry chain.
 
-    middle_plain  = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
-    middle_borrow = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]} - 1'b1;
-    middle        = low[PART_W] ? middle_borrow : middle_plain;
-    top_plain     = minuend[UPPER_W-1:PART_W] - subtrahend[UPPER_W-1:PART_W];
-    top_borrow    = minuend[UPPER_W-1:PART_W] - subtrahend[UPPER_W-1:PART_W] - 1'b1;
-    top           = middle[PART_W] ? top_borrow : top_plain;
-    return {top, middle[PART_W-1:0], low[PART_W-1:0]};
+  // next == base + 1. The bits that differ form a run from bit 0, and next
+  // has only the top bit of that run set. The wrap from all ones to zero is
+  // the one run without a top.
+  function automatic logic block_follows(input block_index_t next, input block_index_t base,
+                                         input int width);
+    logic [BLOCK_INDEX_W:0] differ;
+    logic                   follows;
+    logic                   next_zero;
+    logic                   base_ones;
+
+    differ    = '0;
+    next_zero = 1'b1;
+    base_ones = 1'b1;
+    for (int bit_index = 0; bit_index < BLOCK_INDEX_W; bit_index++) begin
+      if (bit_index < width) begin
+        differ[bit_index] = next[bit_index] ^ base[bit_index];
+        next_zero         = next_zero && !next[bit_index];
+        base_ones         = base_ones && base[bit_index];
+      end
+    end
+
+    follows = differ[0];
+    for (int bit_index = 0; bit_index < BLOCK_INDEX_W; bit_index++) begin
+      if (bit_index < width) begin
+        if (differ[bit_index+1] && (!differ[bit_index] || next[bit_index])) follows = 1'b0;
+        if (differ[bit_index] && !differ[bit_index+1] && !next[bit_index]) follows = 1'b0;
+      end
+    end
+    return follows || (next_zero && base_ones);
   endfunction
 
-  function automatic logic [LAG_W-1:0] saturate(input logic [BLOCK_INDEX_W-1:0] value);
-    if (value[BLOCK_INDEX_W-1:LAG_W-1] == '0 || value[BLOCK_INDEX_W-1:LAG_W-1] == '1) begin
-      return value[LAG_W-1:0];
+  // left < right, by a tree of pairs of bit groups
+  function automatic logic block_less(input block_index_t left, input block_index_t right,
+                                      input int width);
+    logic [BLOCK_INDEX_W-1:0] less;
+    logic [BLOCK_INDEX_W-1:0] equal;
+
+    for (int bit_index = 0; bit_index < BLOCK_INDEX_W; bit_index++) begin
+      less[bit_index]  = (bit_index < width) && !left[bit_index] && right[bit_index];
+      equal[bit_index] = (bit_index >= width) || (left[bit_index] == right[bit_index]);
     end
-    return value[BLOCK_INDEX_W-1] ? LAG_MIN : LAG_MAX;
+    for (int span = 1; span < BLOCK_INDEX_W; span = span * 2) begin
+      for (
+          int bit_index = 0; bit_index + span < BLOCK_INDEX_W; bit_index = bit_index + 2 * span
+      ) begin
+        less[bit_index]  = less[bit_index+span] || (equal[bit_index+span] && less[bit_index]);
+        equal[bit_index] = equal[bit_index+span] && equal[bit_index];
+      end
+    end
+    return less[0];
   endfunction
 
   // Rate commands applied at the newest boundary of a channel

@@ -97,6 +97,7 @@ module kg_sched_positioner
   // fix-up step that rounds the quotient toward minus infinity.
   logic signed [    DIV_W-1:0] dividend;
   logic        [DIVISOR_W-1:0] divisor;
+  logic        [DIVISOR_W-1:0] divisor_q;
   logic signed [    DIV_W-1:0] move;
   logic signed [    DIV_W-1:0] move_q;
   logic signed [    DIV_W-1:0] back_position_q;
@@ -137,12 +138,14 @@ module kg_sched_positioner
   end
 
   assign remainder_shifted = {remainder_q[DIVISOR_W-1:0], magnitude_q[MAG_W-1]};
-  assign remainder_fits    = remainder_shifted >= {1'b0, divisor};
+  // The divisor is registered with the magnitude, to keep the operation
+  // select off the subtractor
+  assign remainder_fits    = remainder_shifted >= {1'b0, divisor_q};
 
   always_comb begin
     if (negative_q && remainder_q != '0) begin
       quotient_floor  = -DIV_W'(quotient_q) - DIV_W'(1);
-      remainder_floor = divisor - remainder_q[DIVISOR_W-1:0];
+      remainder_floor = divisor_q - remainder_q[DIVISOR_W-1:0];
     end else if (negative_q) begin
       quotient_floor  = -DIV_W'(quotient_q);
       remainder_floor = '0;
@@ -290,13 +293,14 @@ module kg_sched_positioner
     end else if (state_q == ST_DIVIDE) begin
       if (step_q == '0) begin
         negative_q  <= dividend[DIV_W-1];
+        divisor_q   <= divisor;
         magnitude_q <= dividend[DIV_W-1] ? MAG_W'(-dividend) : MAG_W'(dividend);
         remainder_q <= '0;
         quotient_q  <= '0;
       end else begin
         magnitude_q <= {magnitude_q[MAG_W-2:0], 1'b0};
         quotient_q  <= {quotient_q[MAG_W-2:0], remainder_fits};
-        remainder_q <= remainder_fits ? remainder_shifted - {1'b0, divisor} : remainder_shifted;
+        remainder_q <= remainder_fits ? remainder_shifted - {1'b0, divisor_q} : remainder_shifted;
       end
       step_q <= step_q + 1'b1;
     end

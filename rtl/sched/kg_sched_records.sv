@@ -55,9 +55,14 @@ module kg_sched_records
   logic       [        SOURCES-1:0][RECORD_W+SIDE_W-1:0] queue_in;
   logic       [RECORD_W+SIDE_W-1:0]                      queue_out;
 
+  // Whether a dump at an engine's head owes a loop update is worked out a
+  // cycle ahead. A dump can only be taken after it was offered for a cycle,
+  // and its channel's mode cannot change while the dump waits, because the
+  // channel is held until its dumps are in.
+  logic       [    NUM_ENGINES-1:0]                      owes_q;
+  logic       [    NUM_ENGINES-1:0][           CH_W-1:0] owed_index_q;
+
   always_comb begin
-    loop_owed       = 1'b0;
-    loop_owed_index = '0;
     for (int source = 0; source < SOURCES; source++) begin
       source_side[source].mode = LOOP_OPEN;
       source_side[source].ring = 1'b1;
@@ -66,13 +71,27 @@ module kg_sched_records
         source_side[source].mode            = channel_mode[CH_W'(source_data[source][12:6])];
         source_side[source].ring            = !source_data[source][RING_OFF_BIT];
         source_record[source][RING_OFF_BIT] = 1'b0;
-        if (source_valid[source] && source_ready[source] &&
-            (source_side[source].mode == LOOP_TRACKING || source_side[source].mode == LOOP_TONG)) begin
-          loop_owed       = 1'b1;
-          loop_owed_index = CH_W'(source_data[source][12:6]);
-        end
       end
       queue_in[source] = {source_side[source], source_record[source]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      owes_q[engine] <= source_data[engine][3:0] == 4'(REC_DUMP) &&
+          (source_side[engine].mode == LOOP_TRACKING || source_side[engine].mode == LOOP_TONG);
+      owed_index_q[engine] <= CH_W'(source_data[engine][12:6]);
+    end
+  end
+
+  always_comb begin
+    loop_owed       = 1'b0;
+    loop_owed_index = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (source_valid[engine] && source_ready[engine] && owes_q[engine]) begin
+        loop_owed       = 1'b1;
+        loop_owed_index = owed_index_q[engine];
+      end
     end
   end
 
@@ -102,22 +121,31 @@ module kg_sched_records
   // Loop engine configuration
   // ==========================================================================
 
-  // The loop engine keeps its own copy of the words it needs, written with
-  // the context.
-  assign loop_cfg_valid = cfg_write_valid;
-  assign loop_cfg_channel = cfg_write_channel;
+  // The loop engine keeps its own copy of the words it needs. The copy is
+  // written a cycle after the context, which is long before the channel can
+  // start, and keeps the window's active check off the loop engine's pins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_cfg_valid <= 1'b0;
+    end else begin
+      loop_cfg_valid <= cfg_write_valid;
+    end
+  end
 
-  always_comb begin
-    loop_cfg.data_enable        = cfg_write_data[WORD_CTRL][4];
-    loop_cfg.bandwidth          = cfg_write_data[WORD_CTRL][19:16];
-    loop_cfg.very_early         = cfg_write_data[WORD_TAPS_EARLY][15:0];
-    loop_cfg.very_late          = cfg_write_data[WORD_TAPS_LATE][31:16];
-    loop_cfg.start_code_rate    = cfg_write_data[WORD_START_CODE_RATE];
-    loop_cfg.start_carrier_rate = cfg_write_data[WORD_START_CARRIER_RATE];
-    loop_cfg.aiding             = cfg_write_data[WORD_AIDING];
-    loop_cfg.tong               = cfg_write_data[WORD_TONG];
-    loop_cfg.tong_threshold     = cfg_write_data[WORD_TONG_THRESHOLD];
-    loop_cfg.bump_limit         = cfg_write_data[WORD_BUMP][7:0];
+  always_ff @(posedge clk) begin
+    if (cfg_write_valid) begin
+      loop_cfg_channel            <= cfg_write_channel;
+      loop_cfg.data_enable        <= cfg_write_data[WORD_CTRL][4];
+      loop_cfg.bandwidth          <= cfg_write_data[WORD_CTRL][19:16];
+      loop_cfg.very_early         <= cfg_write_data[WORD_TAPS_EARLY][15:0];
+      loop_cfg.very_late          <= cfg_write_data[WORD_TAPS_LATE][31:16];
+      loop_cfg.start_code_rate    <= cfg_write_data[WORD_START_CODE_RATE];
+      loop_cfg.start_carrier_rate <= cfg_write_data[WORD_START_CARRIER_RATE];
+      loop_cfg.aiding             <= cfg_write_data[WORD_AIDING];
+      loop_cfg.tong               <= cfg_write_data[WORD_TONG];
+      loop_cfg.tong_threshold     <= cfg_write_data[WORD_TONG_THRESHOLD];
+      loop_cfg.bump_limit         <= cfg_write_data[WORD_BUMP][7:0];
+    end
   end
 
 endmodule

@@ -38,19 +38,37 @@ module kg_sched_status
       .total_count(total_count)
   );
 
+  // The counters follow the channel events a cycle late, which keeps the
+  // record handshake behind a stop off their adders.
+  logic started_q;
+  logic stop_q;
+  logic overrun_stop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q      <= 1'b0;
+      stop_q         <= 1'b0;
+      overrun_stop_q <= 1'b0;
+    end else begin
+      started_q      <= started;
+      stop_q         <= stop_counts;
+      overrun_stop_q <= stop_counts && stopped_reason == REASON_OVERRUN;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overrun_count_q <= '0;
       active_count_q  <= '0;
       overrun_event_q <= 1'b0;
     end else begin
-      overrun_event_q <= stop_counts && stopped_reason == REASON_OVERRUN;
-      if (stop_counts && stopped_reason == REASON_OVERRUN) begin
+      overrun_event_q <= overrun_stop_q;
+      if (overrun_stop_q) begin
         overrun_count_q <= overrun_count_q + 1'b1;
       end
-      if (started && !stop_counts) begin
+      if (started_q && !stop_q) begin
         active_count_q <= active_count_q + 1'b1;
-      end else if (stop_counts && !started) begin
+      end else if (stop_q && !started_q) begin
         active_count_q <= active_count_q - 1'b1;
       end
     end

@@ -46,33 +46,49 @@ module kg_sched_tic
   // ==========================================================================
 
   // Latch records leave the engine queues here and never reach the dump
-  // ring. One engine is served at a time, the lowest first.
-  logic [NUM_ENGINES-1:0] grant;
-
-  always_comb begin
-    grant = '0;
-    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
-      if (engine_latch[engine]) begin
-        grant = NUM_ENGINES'(1) << engine;
-      end
-    end
-  end
+  // ring. One engine is served at a time, the lowest first. The grant is
+  // worked out a cycle ahead, so that no engine's ready waits on another
+  // engine's record, and an engine served in this cycle is left out of it.
+  logic [NUM_ENGINES-1:0] grant_q;
+  logic [NUM_ENGINES-1:0] grant_next;
+  logic [NUM_ENGINES-1:0] served;
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       engine_latch[engine] = engine_valid[engine] &&
           (engine_data[engine][3:0] == 4'(REC_TIC_LATCH));
     end
+  end
+
+  always_comb begin
+    grant_next = '0;
+    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
+      if (engine_latch[engine] && !served[engine]) begin
+        grant_next = NUM_ENGINES'(1) << engine;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant_next;
+    end
+  end
+
+  always_comb begin
     latches.data = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (grant[engine]) begin
+      if (grant_q[engine]) begin
         latches.data = engine_data[engine];
       end
     end
   end
 
-  assign latches.valid      = rst_n && (grant != '0);
-  assign engine_latch_ready = grant & {NUM_ENGINES{latches.ready && rst_n}};
+  assign latches.valid      = rst_n && ((grant_q & engine_latch) != '0);
+  assign engine_latch_ready = grant_q & engine_latch & {NUM_ENGINES{latches.ready && rst_n}};
+  assign served             = engine_latch_ready;
 
   // ==========================================================================
   // Channel progress

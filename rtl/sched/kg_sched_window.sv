@@ -24,6 +24,7 @@ module kg_sched_window
     output logic                       read_valid,
     input  logic                       read_grant,
     output logic       [CHANNEL_W-1:0] read_channel,
+    output logic       [CHANNEL_W-1:0] status_channel,
     input  cfg_words_t                 read_cfg,
     input  logic       [         31:0] read_epoch,
     input  logic       [         31:0] read_code_rate,
@@ -49,6 +50,7 @@ module kg_sched_window
     ST_DECIDE,
     ST_READ,
     ST_DATA,
+    ST_EPOCH,
     ST_RESPOND
   } state_e;
 
@@ -64,11 +66,18 @@ module kg_sched_window
   logic                         state_word;
   logic   [     CH_W-1:0]       index;
 
+  // Copies of the channel for the flag selects and for the loop engine's
+  // status select, each with a large fan-out of its own
+  (* keep = "true" *)
+  logic   [     CH_W-1:0]       select_q;
+  (* keep = "true" *)
+  logic   [CHANNEL_W-1:0]       status_channel_q;
+
   // Row padded to 32 words, so that the word index never reads past it
   logic   [         31:0][31:0] cfg_padded;
 
   assign cfg_padded = (32 * 32)'(read_cfg);
-  assign index      = CH_W'(channel_q);
+  assign index      = select_q;
   assign in_range   = (32'(channel_q) < NUM_CHANNELS);
   assign cfg_word   = (32'(word_q) < CFG_WORDS);
   assign state_word = (word_q >= 6'(WORD_EPOCH)) && (word_q <= 6'(WORD_CARRIER_RATE));
@@ -94,19 +103,22 @@ module kg_sched_window
           end
         end
 
-        ST_READ: if (read_grant) state_q <= ST_DATA;
-        ST_DATA: state_q <= ST_RESPOND;
-        default: state_q <= ST_IDLE;
+        ST_READ:  if (read_grant) state_q <= ST_DATA;
+        ST_DATA:  state_q <= (!write_q && word_q == 6'(WORD_EPOCH)) ? ST_EPOCH : ST_RESPOND;
+        ST_EPOCH: state_q <= ST_RESPOND;
+        default:  state_q <= ST_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_q == ST_IDLE && req_valid) begin
-      write_q   <= req_write;
-      channel_q <= req_select;
-      word_q    <= req_word;
-      wdata_q   <= req_wdata;
+      write_q          <= req_write;
+      channel_q        <= req_select;
+      select_q         <= CH_W'(req_select);
+      status_channel_q <= req_select;
+      word_q           <= req_word;
+      wdata_q          <= req_wdata;
     end
 
     if (state_q == ST_DECIDE) begin
@@ -129,11 +141,17 @@ module kg_sched_window
         rdata_q <= cfg_padded[5'(word_q)];
       end else begin
         case (word_q)
-          6'(WORD_EPOCH):     rdata_q <= read_epoch - 1'b1;
+          6'(WORD_EPOCH):     rdata_q <= read_epoch;
           6'(WORD_CODE_RATE): rdata_q <= read_code_rate;
           default:            rdata_q <= read_carrier_rate;
         endcase
       end
+    end
+
+    // The epoch in progress is one below the stored one. It is taken a
+    // cycle after the read, off the RAM outputs.
+    if (state_q == ST_EPOCH) begin
+      rdata_q <= rdata_q - 1'b1;
     end
   end
 
@@ -143,7 +161,8 @@ module kg_sched_window
 
   assign req_ready    = rst_n && (state_q == ST_IDLE);
   assign read_valid   = (state_q == ST_READ);
-  assign read_channel = channel_q;
+  assign read_channel   = channel_q;
+  assign status_channel = status_channel_q;
 
   always_comb begin
     cfg_write_data = read_cfg;

@@ -68,61 +68,68 @@ module kg_sched_writeback
   // Round robin
   // ==========================================================================
 
-  logic [   NUM_ENGINES-1:0] grant;
+  // The grant is worked out a cycle ahead from the valid flags, so that the
+  // commit does not wait on the arbitration. A write-back stays valid until
+  // it is taken, and an engine taken in this cycle is left out of the next
+  // grant.
+  logic [   NUM_ENGINES-1:0] grant_q;
+  logic [   NUM_ENGINES-1:0] grant_next;
+  logic [   NUM_ENGINES-1:0] take;
   logic [   NUM_ENGINES-1:0] last_grant_q;
   logic [ENGINE_INDEX_W-1:0] engine;
 
   always_comb begin
     logic [2*NUM_ENGINES-1:0] doubled;
     logic [2*NUM_ENGINES-1:0] mask;
+    logic [  NUM_ENGINES-1:0] last;
     logic                     found;
 
-    grant = '0;
-    mask  = {2 * NUM_ENGINES{1'b1}};
-    found = 1'b0;
+    grant_next = '0;
+    mask       = {2 * NUM_ENGINES{1'b1}};
+    found      = 1'b0;
+    last       = (take != '0) ? take : last_grant_q;
     for (int index = 0; index < NUM_ENGINES; index++) begin
-      if (last_grant_q[index]) begin
+      if (last[index]) begin
         mask = (2 * NUM_ENGINES)'({NUM_ENGINES{1'b1}}) << (index + 1);
       end
     end
-    doubled = {writeback_valid, writeback_valid} & mask;
+    doubled = {writeback_valid & ~take, writeback_valid & ~take} & mask;
     for (int index = 0; index < 2 * NUM_ENGINES; index++) begin
       if (!found && doubled[index]) begin
-        grant[index%NUM_ENGINES] = 1'b1;
+        grant_next[index%NUM_ENGINES] = 1'b1;
         found = 1'b1;
-      end
-    end
-    if (!rst_n || !take_enable) begin
-      grant = '0;
-    end
-  end
-
-  always_comb begin
-    engine = '0;
-    for (int index = 0; index < NUM_ENGINES; index++) begin
-      if (grant[index]) begin
-        engine = ENGINE_INDEX_W'(index);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      grant_q      <= '0;
       last_grant_q <= '0;
-    end else if (grant != '0) begin
-      last_grant_q <= grant;
+    end else begin
+      grant_q <= grant_next;
+      if (take != '0) begin
+        last_grant_q <= take;
+      end
     end
   end
 
-  assign writeback_ready = grant;
-  assign taken = grant != '0;
-  assign channel = writeback_channel[engine];
-  assign state = writeback_state[engine];
-  assign boundary = writeback_boundary[engine];
-  assign stopped = writeback_stopped[engine];
-  assign overrun = writeback_overrun[engine];
+  assign writeback_ready = (rst_n && take_enable) ? (grant_q & writeback_valid) : '0;
+  assign take            = writeback_ready;
 
-  // Mode after the write-back, worked out for every engine ahead of the grant
+  always_comb begin
+    engine = '0;
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      if (grant_q[index]) begin
+        engine = ENGINE_INDEX_W'(index);
+      end
+    end
+  end
+
+  assign taken = take != '0;
+  assign state = writeback_state[engine];
+
+  // Mode after the write-back of each engine
   loop_mode_e [NUM_ENGINES-1:0] engine_mode_after;
 
   always_comb begin
@@ -133,11 +140,6 @@ module kg_sched_writeback
     end
   end
 
-  assign mode_after = engine_mode_after[engine];
-
-  // An applied update always begins an epoch, the start epoch included.
-  assign epoch_began  = boundary || writeback_update_used[engine];
-  assign rate_command = writeback_update_used[engine] ? engine_rate_command[engine] : 2'b00;
 
   // ==========================================================================
   // Follow-up request
@@ -167,8 +169,51 @@ module kg_sched_writeback
     end
   end
 
-  assign request       = engine_request[engine];
-  assign request_kind  = engine_request_kind[engine];
-  assign request_epoch = engine_request_epoch[engine];
+  // ==========================================================================
+  // Fields of the write-back taken next
+  // ==========================================================================
+
+  // Everything but the state is formed in the cycle before the take, from
+  // the same write-back, which stays put until it is taken. The channel's
+  // mode cannot change meanwhile, because the channel is held. An applied
+  // update always begins an epoch, the start epoch included.
+  logic           [CHANNEL_W-1:0] channel_q;
+  logic                           boundary_q;
+  logic                           stopped_q;
+  logic                           overrun_q;
+  loop_mode_e                     mode_after_q;
+  logic                           epoch_began_q;
+  logic           [          1:0] rate_command_q;
+  logic                           request_q;
+  stage_request_e                 request_kind_q;
+  logic           [  EPOCH_W-1:0] request_epoch_q;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      if (grant_next[index]) begin
+        channel_q       <= writeback_channel[index];
+        boundary_q      <= writeback_boundary[index];
+        stopped_q       <= writeback_stopped[index];
+        overrun_q       <= writeback_overrun[index];
+        mode_after_q    <= engine_mode_after[index];
+        epoch_began_q   <= writeback_boundary[index] || writeback_update_used[index];
+        rate_command_q  <= writeback_update_used[index] ? engine_rate_command[index] : 2'b00;
+        request_q       <= engine_request[index];
+        request_kind_q  <= engine_request_kind[index];
+        request_epoch_q <= engine_request_epoch[index];
+      end
+    end
+  end
+
+  assign channel       = channel_q;
+  assign boundary      = boundary_q;
+  assign stopped       = stopped_q;
+  assign overrun       = overrun_q;
+  assign mode_after    = mode_after_q;
+  assign epoch_began   = epoch_began_q;
+  assign rate_command  = rate_command_q;
+  assign request       = request_q;
+  assign request_kind  = request_kind_q;
+  assign request_epoch = request_epoch_q;
 
 endmodule

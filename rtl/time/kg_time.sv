@@ -295,17 +295,58 @@ module kg_time
       .number       (status.tic_number)
   );
 
+  // A new TIC reaches the slots a cycle after the generator sets it, which
+  // keeps the timebase and register inputs of the decision off the slot
+  // registers. The generator makes no second decision within a few cycles.
+  logic                    slot_set_valid_q;
+  logic [  TIC_SLOT_W-1:0] slot_set_slot_q;
+  logic [     COUNT_W-1:0] slot_set_count_q;
+  logic [TIC_NUMBER_W-1:0] slot_set_number_q;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      slot_set_valid_q <= 1'b0;
+    end else begin
+      slot_set_valid_q <= set_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (set_valid) begin
+      slot_set_slot_q   <= set_slot;
+      slot_set_count_q  <= set_count;
+      slot_set_number_q <= set_number;
+    end
+  end
+
+  // The slots and the record merge take the timebase restart from
+  // registered copies, a cycle after the TIC generator, which blocks any
+  // new TIC in the restart cycle itself. The copies keep the restart input
+  // off the wide pending and owed vectors.
+  localparam int RESTART_PENDING = 0;
+  localparam int RESTART_MERGE = 1;
+
+  logic [1:0] restart_copy;
+
+  kg_clear_tree #(
+      .COPIES(2)
+  ) restart_tree_inst (
+      .clk    (core_clk),
+      .clear  (timebase.restart),
+      .clear_q(restart_copy)
+  );
+
   kg_time_pending #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) pending_inst (
       .clk         (core_clk),
       .rst_n       (core_rst_n),
-      .restart     (timebase.restart),
+      .restart     (restart_copy[RESTART_PENDING]),
       .latest      (timebase.count),
-      .set_valid   (set_valid),
-      .set_slot    (set_slot),
-      .set_count   (set_count),
-      .set_number  (set_number),
+      .set_valid   (slot_set_valid_q),
+      .set_slot    (slot_set_slot_q),
+      .set_count   (slot_set_count_q),
+      .set_number  (slot_set_number_q),
       .tic         (tic),
       .newest_valid(ring_status.valid),
       .newest      (ring_status.newest),
@@ -335,7 +376,7 @@ module kg_time
   ) merge_inst (
       .clk         (core_clk),
       .rst_n       (core_rst_n),
-      .restart     (timebase.restart),
+      .restart     (restart_copy[RESTART_MERGE]),
       .restarts    (restarts),
       .first_count (timebase.first_count),
       .busy        (busy),

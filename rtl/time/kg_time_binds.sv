@@ -29,28 +29,31 @@ bind kg_time kg_time_checker checker_inst (
     .pps_edge          (pps_edge)
 );
 
-bind kg_time_pending kg_time_slots_checker #(
+// The slots take the restart a cycle after the unit does, so the checker
+// is bound at the unit to see both.
+bind kg_time kg_time_slots_checker #(
     .NUM_CHANNELS(NUM_CHANNELS)
-) checker_inst (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .restart        (restart),
-    .set_valid      (set_valid),
-    .set_slot       (set_slot),
-    .valid_q        (valid_q),
-    .aborting_q     (aborting_q),
-    .pending_q      (pending_q),
-    .owed_q         (owed_q),
-    .outstanding_q  (outstanding_q),
-    .oldest_q       (oldest_q),
-    .owed_taken     (owed_taken),
-    .owed_slot      (owed_slot),
-    .latch_taken    (latch_taken),
-    .latch_slot     (latch_slot),
-    .done_taken     (done_taken),
-    .done_slot      (done_slot),
-    .skip           (skip),
-    .count_q        (count_q),
+) slots_checker_inst (
+    .clk            (core_clk),
+    .rst_n          (core_rst_n),
+    .restart_early  (timebase.restart),
+    .restart        (pending_inst.restart),
+    .set_valid      (pending_inst.set_valid),
+    .set_slot       (pending_inst.set_slot),
+    .valid_q        (pending_inst.valid_q),
+    .aborting_q     (pending_inst.aborting_q),
+    .pending_q      (pending_inst.pending_q),
+    .owed_q         (pending_inst.owed_q),
+    .outstanding_q  (pending_inst.outstanding_q),
+    .oldest_q       (pending_inst.oldest_q),
+    .owed_taken     (pending_inst.owed_taken),
+    .owed_slot      (pending_inst.owed_slot),
+    .latch_taken    (pending_inst.latch_taken),
+    .latch_slot     (pending_inst.latch_slot),
+    .done_taken     (pending_inst.done_taken),
+    .done_slot      (pending_inst.done_slot),
+    .skip           (pending_inst.skip),
+    .count_q        (pending_inst.count_q),
     .band           (tic.band),
     .resolve_valid  (tic.resolve_valid),
     .resolve_channel(tic.resolve_channel),

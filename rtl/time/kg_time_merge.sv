@@ -206,36 +206,44 @@ module kg_time_merge
   // Completions first, then the timebase record once its restart's aborted
   // TICs are out. Event tags and PPS records go before the bursts of latch
   // records, because their FIFOs are small.
-  logic                   out_valid_q;
-  logic  [  RECORD_W-1:0] out_data_q;
+  logic                   out_valid;
+  logic  [           1:0] stage_valid_q;
+  logic  [  RECORD_W-1:0] out_data;
   logic                   out_free;
   pick_e                  pick;
   logic  [TIC_SLOT_W-1:0] ready_slot;
   logic                   latch_live;
 
-  assign out_free   = !out_valid_q || records.ready;
+  // A choice made in reset is cleared with the staging registers
+  assign out_free   = (stage_valid_q != 2'b11);
   assign ready_slot = done_ready[1] ? TIC_SLOT_W'(1) : TIC_SLOT_W'(0);
   assign latch_live = matched_q && matched_hit_q && live[matched_slot_q];
 
+  // The record is chosen without the restart, which only holds back its
+  // write, so the record multiplexer does not wait on it
+  pick_e choice;
+
   always_comb begin
-    if (!out_free || restart) begin
-      pick = PICK_NONE;
+    if (!out_free) begin
+      choice = PICK_NONE;
     end else if (done_ready != '0) begin
-      pick = PICK_DONE;
+      choice = PICK_DONE;
     end else if (timebase_q && ((busy & ~live) == '0)) begin
-      pick = PICK_TIMEBASE;
+      choice = PICK_TIMEBASE;
     end else if (event_valid) begin
-      pick = PICK_EVENT;
+      choice = PICK_EVENT;
     end else if (pps_valid) begin
-      pick = PICK_PPS;
+      choice = PICK_PPS;
     end else if (pick_valid_q) begin
-      pick = PICK_OWED;
+      choice = PICK_OWED;
     end else if (latch_live) begin
-      pick = PICK_LATCH;
+      choice = PICK_LATCH;
     end else begin
-      pick = PICK_NONE;
+      choice = PICK_NONE;
     end
   end
+
+  assign pick           = restart ? PICK_NONE : choice;
 
   assign matched_leaves = matched_q && (!latch_live || pick == PICK_LATCH);
   assign timebase_taken = (pick == PICK_TIMEBASE);
@@ -259,7 +267,7 @@ module kg_time_merge
   end
 
   always_comb begin
-    case (pick)
+    case (choice)
       PICK_DONE: begin
         chosen = done_record(
           slot_number[ready_slot],
@@ -284,24 +292,55 @@ module kg_time_merge
     endcase
   end
 
+  // Two records are staged toward the ring, so that the choice never waits
+  // on the ring's ready. The record goes out straight from its register,
+  // and the read select has copies, each driving a slice of it.
+  localparam int SELECT_COPIES = 8;
+  localparam int SLICE_W = (RECORD_W + SELECT_COPIES - 1) / SELECT_COPIES;
+
+  logic [              1:0][RECORD_W-1:0] stage_q;
+  logic                                   write_index_q;
+  (* keep = "true" *)
+  logic [SELECT_COPIES-1:0]               read_index_q;
+  logic                                   push;
+  logic                                   pop;
+
+  assign push = (pick != PICK_NONE);
+  assign pop  = out_valid && records.ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (pick != PICK_NONE) begin
-      out_valid_q <= 1'b1;
-    end else if (records.ready) begin
-      out_valid_q <= 1'b0;
+      stage_valid_q <= '0;
+      write_index_q <= 1'b0;
+      read_index_q  <= '0;
+    end else begin
+      if (push) begin
+        stage_valid_q[write_index_q] <= 1'b1;
+        write_index_q                <= !write_index_q;
+      end
+      if (pop) begin
+        stage_valid_q[read_index_q[0]] <= 1'b0;
+        read_index_q                   <= ~read_index_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick != PICK_NONE) begin
-      out_data_q <= chosen;
+    if (push) begin
+      stage_q[write_index_q] <= chosen;
     end
   end
 
-  assign records.valid = out_valid_q;
-  assign records.data  = out_data_q;
+  always_comb begin
+    for (int bit_index = 0; bit_index < RECORD_W; bit_index++) begin
+      out_data[bit_index] = stage_q[read_index_q[bit_index/SLICE_W]][bit_index];
+    end
+  end
+
+  assign out_valid = rst_n && stage_valid_q[read_index_q[0]];
+
+  assign records.valid = out_valid;
+  assign records.data = out_data;
 
   // ==========================================================================
   // Interrupt sources
@@ -309,7 +348,7 @@ module kg_time_merge
 
   logic handed;
 
-  assign handed = out_valid_q && records.ready;
+  assign handed = out_valid && records.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -317,9 +356,9 @@ module kg_time_merge
       event_tag <= 1'b0;
       pps_edge  <= 1'b0;
     end else begin
-      tic_done  <= handed && (out_data_q[3:0] == REC_TIC_DONE);
-      event_tag <= handed && (out_data_q[3:0] == REC_EVENT);
-      pps_edge  <= handed && (out_data_q[3:0] == REC_PPS);
+      tic_done  <= handed && (out_data[3:0] == REC_TIC_DONE);
+      event_tag <= handed && (out_data[3:0] == REC_EVENT);
+      pps_edge  <= handed && (out_data[3:0] == REC_PPS);
     end
   end
 

@@ -58,6 +58,18 @@ module kg_time_pending
 
   typedef logic [TIC_OUTSTANDING_W-1:0] outstanding_t;
 
+  // One band code for each decimation, and the decimation of each code
+  localparam int SHIFTS = 3;
+  localparam logic [SHIFTS-1:0][BAND_W-1:0] SHIFT_BAND = {BAND_L5, BAND_G1, BAND_L1};
+
+  function automatic int shift_of(input logic [BAND_W-1:0] sub_band);
+    case (sub_band)
+      BAND_L1: shift_of = 0;
+      BAND_G1: shift_of = 1;
+      default: shift_of = 2;
+    endcase
+  endfunction
+
   function automatic logic [INDEX_W-1:0] tic_sample(input logic [COUNT_W-1:0] count,
                                                     input logic [BAND_W-1:0] sub_band);
     case (sub_band)
@@ -146,14 +158,24 @@ module kg_time_pending
     end
     first_latched_q <= tic.resolve_latched;
 
+    // The sample is compared in each decimation, and the band picks one of
+    // the results rather than the sample
     for (int lane = 0; lane < LANES; lane++) begin
       apply_channel_q[lane] <= first_channel_q[lane];
       for (int slot = 0; slot < TIC_SLOTS; slot++) begin
-        logic [INDEX_W-1:0] sample;
-        sample = tic_sample(count_q[slot], first_band_q[lane]);
-        low_gt_q[lane][slot]  <= first_next_q[lane][HALF_W-1:0] > sample[HALF_W-1:0];
-        high_gt_q[lane][slot] <= first_next_q[lane][INDEX_W-1:HALF_W] > sample[INDEX_W-1:HALF_W];
-        high_eq_q[lane][slot] <= first_next_q[lane][INDEX_W-1:HALF_W] == sample[INDEX_W-1:HALF_W];
+        logic [SHIFTS-1:0] low_gt;
+        logic [SHIFTS-1:0] high_gt;
+        logic [SHIFTS-1:0] high_eq;
+        for (int shift = 0; shift < SHIFTS; shift++) begin
+          logic [INDEX_W-1:0] sample;
+          sample = tic_sample(count_q[slot], SHIFT_BAND[shift]);
+          low_gt[shift] = first_next_q[lane][HALF_W-1:0] > sample[HALF_W-1:0];
+          high_gt[shift] = first_next_q[lane][INDEX_W-1:HALF_W] > sample[INDEX_W-1:HALF_W];
+          high_eq[shift] = first_next_q[lane][INDEX_W-1:HALF_W] == sample[INDEX_W-1:HALF_W];
+        end
+        low_gt_q[lane][slot]  <= low_gt[shift_of(first_band_q[lane])];
+        high_gt_q[lane][slot] <= high_gt[shift_of(first_band_q[lane])];
+        high_eq_q[lane][slot] <= high_eq[shift_of(first_band_q[lane])];
       end
     end
     apply_latched_q <= first_latched_q;
@@ -250,47 +272,96 @@ module kg_time_pending
   logic [TIC_SLOTS-1:0]                   missed_next;
   logic [TIC_SLOTS-1:0]                   latched_slot;
 
-  always_comb begin
-    logic [CH_W-1:0] channel;
-    logic            newer;
+  // The lanes' channels, selected for the results of each slot. The stop
+  // lane's bits are taken after the write-back lane of the same cycle.
+  logic [TIC_SLOTS-1:0]                   resolve_pending;
+  logic [TIC_SLOTS-1:0]                   resolve_clear;
+  logic [TIC_SLOTS-1:0]                   stop_pending;
 
+  always_comb begin
+    logic [CH_W-1:0] resolve_channel;
+    logic [CH_W-1:0] stop_channel;
+    logic            same_channel;
+
+    resolve_channel = CH_W'(apply_channel_q[LANE_RESOLVE]);
+    stop_channel    = CH_W'(apply_channel_q[LANE_STOP]);
+    same_channel    = apply_valid_q[LANE_RESOLVE] && (resolve_channel == stop_channel);
+
+    for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+      resolve_pending[slot] = pending_q[slot][resolve_channel];
+    end
+
+    resolve_clear = '0;
+    if (apply_latched_q) begin
+      if (resolve_pending[oldest_q]) begin
+        resolve_clear[oldest_q] = 1'b1;
+      end else if (resolve_pending[!oldest_q]) begin
+        resolve_clear[!oldest_q] = 1'b1;
+      end
+    end else begin
+      resolve_clear = passed[LANE_RESOLVE];
+    end
+
+    for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+      stop_pending[slot] = pending_q[slot][stop_channel] && !skip[slot][stop_channel] &&
+          !(same_channel && resolve_clear[slot]);
+    end
+  end
+
+  // Each channel applies the two lanes from its own bits, so that no channel
+  // select sits in front of the vectors. The selected bits above serve the
+  // per-slot results.
+  always_comb begin
     pending_next = pending_q & ~skip;
     owed_next    = owed_q;
     missed_next  = missed_q;
     latched_slot = '0;
-    newer        = !oldest_q;
 
-    // A latch belongs to the oldest TIC the channel is pending on. A block
-    // that ends past a TIC sample without a latch started after it.
-    channel      = CH_W'(apply_channel_q[LANE_RESOLVE]);
-    if (apply_valid_q[LANE_RESOLVE]) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      logic                 resolve_here;
+      logic                 stop_here;
+      logic [TIC_SLOTS-1:0] clear;
+
+      resolve_here = apply_valid_q[LANE_RESOLVE] &&
+          (CH_W'(apply_channel_q[LANE_RESOLVE]) == CH_W'(channel));
+      stop_here = apply_valid_q[LANE_STOP] && (CH_W'(apply_channel_q[LANE_STOP]) == CH_W'(channel));
+
+      // A latch belongs to the oldest TIC the channel is pending on. A block
+      // that ends past a TIC sample without a latch started after it.
+      clear = '0;
       if (apply_latched_q) begin
         if (pending_q[oldest_q][channel]) begin
-          pending_next[oldest_q][channel] = 1'b0;
-          latched_slot[oldest_q]          = 1'b1;
-        end else if (pending_q[newer][channel]) begin
-          pending_next[newer][channel] = 1'b0;
-          latched_slot[newer]          = 1'b1;
+          clear[oldest_q] = 1'b1;
+        end else if (pending_q[!oldest_q][channel]) begin
+          clear[!oldest_q] = 1'b1;
         end
       end else begin
+        clear = passed[LANE_RESOLVE];
+      end
+      if (resolve_here) begin
         for (int slot = 0; slot < TIC_SLOTS; slot++) begin
-          if (passed[LANE_RESOLVE][slot]) begin
+          if (clear[slot]) begin
             pending_next[slot][channel] = 1'b0;
           end
         end
       end
+
+      // A stop before the TIC sample owes a 'not latched' record
+      if (stop_here) begin
+        for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+          if (pending_next[slot][channel] && !passed[LANE_STOP][slot]) begin
+            owed_next[slot][channel] = 1'b1;
+          end
+          pending_next[slot][channel] = 1'b0;
+        end
+      end
     end
 
-    // A stop before the TIC sample owes a 'not latched' record
-    channel = CH_W'(apply_channel_q[LANE_STOP]);
+    if (apply_valid_q[LANE_RESOLVE] && apply_latched_q) begin
+      latched_slot = resolve_clear;
+    end
     if (apply_valid_q[LANE_STOP]) begin
-      for (int slot = 0; slot < TIC_SLOTS; slot++) begin
-        if (pending_next[slot][channel] && !passed[LANE_STOP][slot]) begin
-          owed_next[slot][channel] = 1'b1;
-          missed_next[slot]        = 1'b1;
-        end
-        pending_next[slot][channel] = 1'b0;
-      end
+      missed_next = missed_q | (stop_pending & ~passed[LANE_STOP]);
     end
 
     if (owed_taken) begin
@@ -315,6 +386,17 @@ module kg_time_pending
   end
 
   logic [TIC_SLOTS-1:0] done_mask;
+
+  // Latch records out of each slot. The latch of this cycle's write-back is
+  // added last, because it comes through a channel select.
+  outstanding_t [TIC_SLOTS-1:0] taken_count;
+
+  always_comb begin
+    for (int slot = 0; slot < TIC_SLOTS; slot++) begin
+      taken_count[slot] = outstanding_q[slot] -
+            outstanding_t'(latch_taken && (latch_slot == TIC_SLOT_W'(slot)));
+    end
+  end
 
   assign done_mask = done_taken ? (TIC_SLOTS'(1) << done_slot) : '0;
 
@@ -353,8 +435,7 @@ module kg_time_pending
       for (int slot = 0; slot < TIC_SLOTS; slot++) begin
         received_q[slot] <= valid_q[slot] && settled[slot] && (received_high_gt_q[slot] ||
             (received_high_eq_q[slot] && received_low_q[slot]));
-        outstanding_q[slot] <= outstanding_q[slot] + outstanding_t'(latched_slot[slot]) -
-            outstanding_t'(latch_taken && (latch_slot == TIC_SLOT_W'(slot)));
+        outstanding_q[slot] <= latched_slot[slot] ? taken_count[slot] + 1'b1 : taken_count[slot];
         if ((owed_taken && owed_slot == TIC_SLOT_W'(slot)) ||
             (latch_taken && latch_slot == TIC_SLOT_W'(slot))) begin
           written_q[slot] <= written_q[slot] + 1'b1;

@@ -116,6 +116,22 @@ package kg_time_pkg;
     return record;
   endfunction
 
+  // next == base + 1 without a carry chain: the bits that differ form a run
+  // from bit 0, and next has only the top bit of that run set. The wrap
+  // from all ones to zero is the one run without a top.
+  function automatic logic count_follows(input logic [COUNT_W-1:0] next,
+                                         input logic [COUNT_W-1:0] base);
+    logic [COUNT_W:0] differ;
+    logic             follows;
+    differ  = {1'b0, next ^ base};
+    follows = differ[0];
+    for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      if (differ[bit_index+1] && (!differ[bit_index] || next[bit_index])) follows = 1'b0;
+      if (differ[bit_index] && !differ[bit_index+1] && !next[bit_index]) follows = 1'b0;
+    end
+    return follows || (next == '0 && base == '1);
+  endfunction
+
   function automatic logic [RECORD_W-1:0] timebase_record(input logic [7:0] restarts,
                                                           input logic [COUNT_W-1:0] first_count);
     timebase_record_t record;

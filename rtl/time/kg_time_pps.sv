@@ -83,7 +83,7 @@ module kg_time_pps
   assign period_whole   = (settings_q.period < 32'(PPS_PERIOD_MIN)) ? 32'(PPS_PERIOD_MIN) :
       settings_q.period;
   assign fraction_sum = {1'b0, fraction_q} + {1'b0, settings_q.fraction};
-  assign at_edge = armed_q && !settle_q && count_valid && (edge_count == count + 1'b1);
+  assign at_edge = armed_q && !settle_q && count_valid && count_follows(edge_count, count);
   assign producing = at_edge && settings_q.enable && !is_arm && !is_disarm;
 
   // A step that arrives with its edge close waits for that edge, and joins

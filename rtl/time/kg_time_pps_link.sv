@@ -41,7 +41,32 @@ module kg_time_pps_link
   logic          [       31:0] step_sum_q;
   logic                        settings_due;
 
-  assign settings_due = !sent_valid_q || (settings != sent_q) || config_wanted;
+  // The commands are taken a cycle late, all together, and the settings
+  // test is registered, so that no register-file wire reaches the step sum
+  // or the offer load in the cycle it changes.
+  logic                        arm_in_q;
+  logic          [COUNT_W-1:0] start_in_q;
+  logic                        step_in_q;
+  logic          [       31:0] step_value_q;
+  logic                        settings_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_in_q  <= 1'b0;
+      step_in_q <= 1'b0;
+    end else begin
+      arm_in_q  <= arm;
+      step_in_q <= step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    start_in_q     <= start;
+    step_value_q   <= step_value;
+    settings_due_q <= !sent_valid_q || (settings != sent_q) || config_wanted;
+  end
+
+  assign settings_due = settings_due_q;
 
   logic waiting;
 
@@ -104,16 +129,16 @@ module kg_time_pps_link
       end
 
       // An arm replaces the schedule, so steps written before it are dropped
-      if (arm) begin
+      if (arm_in_q) begin
         arm_q  <= 1'b1;
         step_q <= 1'b0;
       end else if (load) begin
         arm_q <= 1'b0;
       end
 
-      if (step) begin
+      if (step_in_q) begin
         step_q     <= 1'b1;
-        step_sum_q <= load || !step_q ? step_value : step_sum_q + step_value;
+        step_sum_q <= load || !step_q ? step_value_q : step_sum_q + step_value_q;
       end else if (load) begin
         step_q <= 1'b0;
       end
@@ -124,8 +149,8 @@ module kg_time_pps_link
     if (load && settings_due) begin
       sent_q <= settings;
     end
-    if (arm) begin
-      start_q <= start;
+    if (arm_in_q) begin
+      start_q <= start_in_q;
     end
   end
 

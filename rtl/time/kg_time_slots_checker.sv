@@ -10,6 +10,7 @@ module kg_time_slots_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic restart_early,
     input logic restart,
 
     input logic                                         set_valid,
@@ -115,6 +116,8 @@ module kg_time_slots_checker
   // is pending must be active or have its stop on the way. The stop clears
   // the slots two cycles after its report, and a channel whose START the
   // configuration checks refused leaves active a cycle after that report.
+  // A restart can drop channels from active a cycle before it reaches the
+  // slots.
   logic [NUM_CHANNELS-1:0]                stop_seen;
   logic [             1:0]                stop_valid_q;
   logic [             1:0][CHANNEL_W-1:0] stop_channel_q;
@@ -143,7 +146,7 @@ module kg_time_slots_checker
   for (genvar slot = 0; slot < TIC_SLOTS; slot++) begin : gen_slot
     a_pending_active :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !restart |-> (pending_q[slot] & ~active & ~stop_seen) == '0);
+      rst_n && !restart && !restart_early |-> (pending_q[slot] & ~active & ~stop_seen) == '0);
 
     a_idle_empty :
     assert property (@(posedge clk) disable iff (!rst_n)

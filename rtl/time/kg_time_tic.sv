@@ -65,29 +65,54 @@ module kg_time_tic
 
   // Every 64-bit sum and compare is split into halves over two cycles. The
   // reached flag and the rounded count leave the pipeline together, so both
-  // come from the same newest count.
-  logic  [   HALF_W:0] lead_low_q;
-  logic  [   HALF_W:0] ceil_low_q;
-  half_t               latest_high_q;
-  logic  [COUNT_W-1:0] lead_q;
-  logic  [COUNT_W-1:0] ceil_q;
-  logic  [COUNT_W-1:0] ceil_compared_q;
-  logic  [COUNT_W-1:0] ceil_ready_q;
-  logic                due_low_ge_q;
-  logic                due_high_gt_q;
-  logic                due_high_eq_q;
-  logic                reached_q;
-  logic  [COUNT_W-1:0] due_q;
+  // come from the same newest count. The low half of each sum is added in
+  // quarters, the upper quarter with and without the carry.
+  localparam int QUARTER_W = HALF_W / 2;
+
+  typedef logic [QUARTER_W-1:0] quarter_t;
+
+  logic     [QUARTER_W:0] lead_low_q;
+  logic     [QUARTER_W:0] ceil_low_q;
+  quarter_t               latest_quarter_q;
+  quarter_t               latest_carried_q;
+  logic                   latest_full_q;
+  half_t                  latest_high_q;
+  half_t                  lead_half;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The alignment bits are replaced by zeros
+  half_t                  ceil_half;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   lead_carry;
+  logic                   ceil_carry;
+  logic     [COUNT_W-1:0] lead_q;
+  logic     [COUNT_W-1:0] ceil_q;
+  logic     [COUNT_W-1:0] ceil_compared_q;
+  logic     [COUNT_W-1:0] ceil_ready_q;
+  logic                   due_low_ge_q;
+  logic                   due_high_gt_q;
+  logic                   due_high_eq_q;
+  logic                   reached_q;
+  logic     [COUNT_W-1:0] due_q;
+
+  assign lead_half = {
+    lead_low_q[QUARTER_W] ? latest_carried_q : latest_quarter_q, lead_low_q[QUARTER_W-1:0]
+  };
+  assign ceil_half = {
+    ceil_low_q[QUARTER_W] ? latest_carried_q : latest_quarter_q, ceil_low_q[QUARTER_W-1:0]
+  };
+  assign lead_carry = lead_low_q[QUARTER_W] && latest_full_q;
+  assign ceil_carry = ceil_low_q[QUARTER_W] && latest_full_q;
 
   always_ff @(posedge clk) begin
-    lead_low_q <= {1'b0, latest[HALF_W-1:0]} + (HALF_W + 1)'(TIC_LEAD);
-    ceil_low_q <= {1'b0, latest[HALF_W-1:0]} + (HALF_W + 1)'(TIC_LEAD_CEIL);
+    lead_low_q <= {1'b0, latest[QUARTER_W-1:0]} + (QUARTER_W + 1)'(TIC_LEAD);
+    ceil_low_q <= {1'b0, latest[QUARTER_W-1:0]} + (QUARTER_W + 1)'(TIC_LEAD_CEIL);
+    latest_quarter_q <= latest[HALF_W-1:QUARTER_W];
+    latest_carried_q <= latest[HALF_W-1:QUARTER_W] + quarter_t'(1);
+    latest_full_q <= latest[HALF_W-1:QUARTER_W] == '1;
     latest_high_q <= latest[COUNT_W-1:HALF_W];
 
-    lead_q <= {latest_high_q + half_t'(lead_low_q[HALF_W]), lead_low_q[HALF_W-1:0]};
-    ceil_q <= {
-      latest_high_q + half_t'(ceil_low_q[HALF_W]), ceil_low_q[HALF_W-1:TIC_ALIGN], TIC_ALIGN'(0)
-    };
+    lead_q <= {latest_high_q + half_t'(lead_carry), lead_half};
+    ceil_q <= {latest_high_q + half_t'(ceil_carry), ceil_half[HALF_W-1:TIC_ALIGN], TIC_ALIGN'(0)};
 
     due_low_ge_q <= lead_q[HALF_W-1:0] >= due_q[HALF_W-1:0];
     due_high_gt_q <= lead_q[COUNT_W-1:HALF_W] > due_q[COUNT_W-1:HALF_W];
@@ -102,11 +127,34 @@ module kg_time_tic
   // Periodic step
   // ==========================================================================
 
+  // The period is a register setting. It is rounded up to a multiple of 8
+  // over two cycles, with the upper half incremented beside the lower.
+  localparam int PERIOD_SPLIT = 16;
+
+  localparam int PERIOD_LOW_W = PERIOD_SPLIT - TIC_ALIGN;
+  localparam int PERIOD_HIGH_W = 32 - PERIOD_SPLIT;
+
+  logic [31:0] period_q;
+  logic [PERIOD_LOW_W:0] period_low_q;
+  logic [PERIOD_HIGH_W:0] period_high_q;
+  logic [PERIOD_HIGH_W:0] period_high_up_q;
   logic [HALF_W:0] period_ceil_q;
   logic [HALF_W:0] period_step_q;
+  logic [HALF_W:0] period_ceil;
+
+  assign period_ceil = {
+    period_low_q[PERIOD_LOW_W] ? period_high_up_q : period_high_q,
+    period_low_q[PERIOD_LOW_W-1:0],
+    TIC_ALIGN'(0)
+  };
 
   always_ff @(posedge clk) begin
-    period_ceil_q <= ({1'b0, period} + (HALF_W + 1)'(7)) & ~(HALF_W + 1)'(7);
+    period_q <= period;
+    period_low_q     <= {1'b0, period_q[PERIOD_SPLIT-1:TIC_ALIGN]} +
+        (PERIOD_LOW_W + 1)'(period_q[TIC_ALIGN-1:0] != '0);
+    period_high_q <= {1'b0, period_q[31:PERIOD_SPLIT]};
+    period_high_up_q <= {1'b0, period_q[31:PERIOD_SPLIT]} + 1'b1;
+    period_ceil_q <= period_ceil;
     period_step_q <= (period_ceil_q < (HALF_W + 1)'(TIC_SPACING)) ? (HALF_W + 1)'(TIC_SPACING) :
         period_ceil_q;
   end
@@ -143,8 +191,10 @@ module kg_time_tic
   logic                       refuse;
   logic    [  TIC_SLOT_W-1:0] free_slot;
   logic    [        HALF_W:0] low_sum;
-  half_t                      high_q;
-  half_t                      high_carried_q;
+  half_t                      arm_high_q;
+  half_t                      arm_carried_q;
+  half_t                      rearm_high_q;
+  half_t                      rearm_carried_q;
 
   assign full = &slot_busy;
   assign free_slot = slot_busy[0] ? TIC_SLOT_W'(1) : TIC_SLOT_W'(0);
@@ -214,18 +264,16 @@ module kg_time_tic
             end
           end
 
-          // The high half is added in the low step, with and without the
-          // carry, to keep the state decode off the carry chain.
+          // The high halves, with and without the carry, are added in the
+          // low step by the registers below, off the state decode.
           ST_ARM_LOW: begin
             arm_count_q[HALF_W-1:0] <= {low_sum[HALF_W-1:TIC_ALIGN], TIC_ALIGN'(0)};
             carry_q                 <= low_sum[HALF_W];
-            high_q                  <= arm_value_q[COUNT_W-1:HALF_W];
-            high_carried_q          <= arm_value_q[COUNT_W-1:HALF_W] + half_t'(1);
             state_q                 <= ST_ARM_HIGH;
           end
 
           ST_ARM_HIGH: begin
-            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? high_carried_q : high_q;
+            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? arm_carried_q : arm_high_q;
             armed_q                       <= 1'b1;
             arm_request_q                 <= arm;
             state_q                       <= ST_DUE_LOW;
@@ -247,6 +295,9 @@ module kg_time_tic
           end
 
           ST_DECIDE: begin
+            // The base is read only on the way to the steps below, so it is
+            // loaded whatever the timebase does
+            base_q <= full ? due_q : work_q;
             if (!open) begin
               // Closed since the request: a TIC_NOW is refused at IDLE, an
               // armed TIC waits for the opening
@@ -256,7 +307,6 @@ module kg_time_tic
                 now_q   <= now;
                 state_q <= ST_IDLE;
               end else if (periodic) begin
-                base_q  <= due_q;
                 rearm_q <= 1'b0;
                 state_q <= ST_REARM_LOW;
               end else begin
@@ -266,7 +316,6 @@ module kg_time_tic
             end else begin
               number_q         <= number_q + 1'b1;
               previous_valid_q <= 1'b1;
-              base_q           <= work_q;
               if (source_q == SOURCE_NOW) begin
                 now_q   <= now;
                 rearm_q <= 1'b0;
@@ -292,14 +341,12 @@ module kg_time_tic
           // Next periodic TIC, a period after the TIC set or refused
           ST_REARM_LOW: begin
             arm_count_q[HALF_W-1:0] <= low_sum[HALF_W-1:0];
-            carry_q <= low_sum[HALF_W];
-            high_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]);
-            high_carried_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]) + half_t'(1);
-            state_q <= ST_REARM_HIGH;
+            carry_q                 <= low_sum[HALF_W];
+            state_q                 <= ST_REARM_HIGH;
           end
 
           ST_REARM_HIGH: begin
-            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? high_carried_q : high_q;
+            arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? rearm_carried_q : rearm_high_q;
             state_q                       <= ST_DUE_LOW;
           end
 
@@ -338,6 +385,15 @@ module kg_time_tic
     if (arm) begin
       arm_value_q <= next_count;
     end
+  end
+
+  // High halves for the high steps. Their operands hold still through the
+  // low step, so these registers are loaded in every cycle.
+  always_ff @(posedge clk) begin
+    arm_high_q      <= arm_value_q[COUNT_W-1:HALF_W];
+    arm_carried_q   <= arm_value_q[COUNT_W-1:HALF_W] + half_t'(1);
+    rearm_high_q    <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]);
+    rearm_carried_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]) + half_t'(1);
   end
 
   assign armed   = armed_q || arm_request_q;

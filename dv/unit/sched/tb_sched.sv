@@ -537,6 +537,31 @@ module tb_sched #(
     end
   end
 
+  // Every stop shows the band of the configuration its channel last tried
+  // to start with. A START refused by the configuration checks has not
+  // written the band flag, so its band can differ from the channel's run
+  // before it.
+  int run_band[NUM_CHANNELS];
+  int refused_band_checks = 0;
+  int refused_band_changes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tic.stop_valid) begin
+      int channel;
+      int band;
+      channel = int'(tic.stop_channel);
+      band    = word_band(words_q[channel]);
+      if (int'(tic.band[channel]) != band) begin
+        fail($sformatf("ch %0d stop shows band %0d, its configuration has %0d", channel,
+                       tic.band[channel], band));
+      end
+      if (!config_valid(words_q[channel])) begin
+        refused_band_checks++;
+        if (band != run_band[channel]) refused_band_changes++;
+      end
+    end
+  end
+
   // ==========================================================================
   // Window driver
   // ==========================================================================
@@ -903,6 +928,7 @@ module tb_sched #(
       fail($sformatf("ch %0d start_ok %b, expected %b", channel, stage.start_ok, expect_ok));
     end
     if (stage.start_ok) begin
+      run_band[channel]     = word_band(words_q[channel]);
       shadow[channel]       = start_reference(words_q[channel], sample, epoch);
       mode[channel]         = loop_mode_e'(words_q[channel][W_CTRL][8:7]);
       loop_written[channel] = 1'b0;
@@ -1574,6 +1600,7 @@ module tb_sched #(
     resets++;
     restarts++;
     clear_model();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) run_band[channel] = 0;
 
     // Requests held up during the reset find no port ready
     channel_window.req_valid <= 1'b1;
@@ -2038,6 +2065,24 @@ module tb_sched #(
     $display("tb_sched: %0d COMMAND stops", stops_by_reason[1] - stops_before);
   endtask
 
+  // One-cycle restart, which stops every active channel with TIMEBASE
+  task automatic timebase_restart();
+    restart_pulse <= 1'b1;
+    ring_valid    <= '0;
+    ring_newest   <= '0;
+    @(posedge clk);
+    restart_pulse <= 1'b0;
+    restarts++;
+    engines_on = 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      held[channel] = 1'b0;
+      if (phase[channel] == CH_ACTIVE && expect_stop[channel] == EXPECT_NONE) begin
+        expect_stop[channel] = EXPECT_TIMEBASE;
+        expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
+      end
+    end
+  endtask
+
   // Timebase restart with every channel active and some held
   task automatic test_timebase();
     int stops_before;
@@ -2055,20 +2100,7 @@ module tb_sched #(
     end
     @(posedge clk);
     stops_before = stops_by_reason[3];
-    restart_pulse <= 1'b1;
-    ring_valid    <= '0;
-    ring_newest   <= '0;
-    @(posedge clk);
-    restart_pulse <= 1'b0;
-    restarts++;
-    engines_on = 1'b0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      held[channel] = 1'b0;
-      if (phase[channel] == CH_ACTIVE && expect_stop[channel] == EXPECT_NONE) begin
-        expect_stop[channel] = EXPECT_TIMEBASE;
-        expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
-      end
-    end
+    timebase_restart();
     wait_idle(50000);
     if (stops_by_reason[3] - stops_before < active_before - NUM_ENGINES) begin
       fail($sformatf(
@@ -2094,6 +2126,49 @@ module tb_sched #(
     end
     engines_on = 1'b0;
     wait_idle(50000);
+  endtask
+
+  // STARTs refused by the configuration checks, each on another band than
+  // the channel's run before it
+  task automatic test_refused_band();
+    int changes_before;
+    $display("tb_sched: refused STARTs on a new band");
+    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'hA000));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (phase[channel] == CH_IDLE) start_random(channel, channel % BANDS, LOOP_OPEN);
+    end
+    engines_on = 1'b1;
+    for (int round = 0; round < 20; round++) begin
+      repeat (20) @(posedge clk);
+      advance_paced($urandom_range(0, 2));
+    end
+    @(posedge clk);
+    timebase_restart();
+    wait_idle(50000);
+
+    changes_before = refused_band_changes;
+    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h40));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      words_t words;
+      int band;
+      band  = (run_band[channel] + 1 + (channel / BANDS) % 2) % BANDS;
+      words = band_config(band, LOOP_OPEN);
+      if (channel % 2 == 0) begin
+        words[W_CODE][23:16] = 8'h0;
+      end else begin
+        words[W_START_CHIP][13:0] = words[W_CODE][13:0];
+      end
+      write_config(channel, words);
+      start_channel(channel, (64'h40 << BLOCK_SHIFT) + 64'($urandom_range(0, 1023)),
+                    $urandom_range(0, 1000));
+    end
+    wait_idle(50000);
+    if (refused_band_changes - changes_before != NUM_CHANNELS) begin
+      fail($sformatf("%0d of %0d refused STARTs checked on a new band",
+                     refused_band_changes - changes_before, NUM_CHANNELS));
+    end
+    $display("tb_sched: %0d refused STARTs checked, %0d on a new band", refused_band_checks,
+             refused_band_changes);
   endtask
 
   // Core reset in mid-traffic, and a window access in the first cycle after
@@ -2206,6 +2281,10 @@ module tb_sched #(
     if (test_name == "all" || test_name == "timebase") begin
       reset_all();
       test_timebase();
+    end
+    if (test_name == "refused_band") begin
+      reset_all();
+      test_refused_band();
     end
     if (test_name == "all" || test_name == "reset") begin
       reset_all();
