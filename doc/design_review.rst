@@ -357,6 +357,35 @@ are listed in the following table.
        each engine, no overrun) runs 1 ms epochs. No run uses the shortest
        epoch.
      - open
+   * - 23
+     - The second replica window of each job slot, filled at the slewed
+       tail while the job is prepared, was worked through slews in both
+       directions across the primary and secondary wraps, on minimum-length
+       and lengthened epochs, at the start sample, with a STOP, with a TIC
+       on or next to the slew sample, at an epoch end on a block end, in the
+       four-lane build and with memory codes under code-memory loads one
+       cycle in four. Only the memory case failed. A memory source unloads
+       eight chips when its queue holds at most 32 after a take, and the
+       chips land a cycle later, so the 40-chip queue fell to 29 to 31
+       while the sequencer issues a pass only with 32 queued. Jobs with
+       memory codes of 1,023 to 4,092 chips ran at 0.814 words a cycle in
+       ``corr_split_slew_memory_l8`` (``make test``). The replica with one
+       window per slot stalls in the same way.
+     - Target missed
+     - The chip queue of each memory source is 48 deep, which keeps 32 or
+       more queued at the full rate. The same row then runs at 0.998 words
+       a cycle. An epoch end on a primary wrap still costs up to 6 cycles
+       with memory codes, because the end of the period and a code base
+       inside a word give two short reads in a row.
+     - ``corr_split_slew_memory_l8`` (known failure, split cost), and
+       ``corr_slew_wrap_l8``, ``corr_slew_wrap_l4``,
+       ``corr_slew_min_epoch_l8``, ``corr_slew_start_l8``,
+       ``corr_slew_stop_l8``, ``corr_slew_tic_l8``, ``corr_slew_tic_l4``,
+       ``corr_slew_block_end_l8``, ``corr_slew_memory_l8`` and
+       ``corr_slew_memory_l4``, which pass. A copy whose job preparation
+       did not wait for the secondary reduction failed
+       ``corr_slew_start_l8`` on ``a_slew_secondary_reduced``.
+     - known failure
 
 The following cases were worked and showed no fault. A loop update and a
 command on one epoch with the dump ring held keep stream order, and a channel

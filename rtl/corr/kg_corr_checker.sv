@@ -48,7 +48,17 @@ module kg_corr_checker
     input pass_t                                          issue,
     input logic  [SAMPLE_COUNT_W-1:0]                     count,
     input logic  [         SLOTS-1:0]                     slot_empty,
-    input logic                                           busy
+    input logic                                           busy,
+
+    // Replica loads
+    input logic                   replica_load,
+    input logic                   replica_load_slot,
+    input logic                   load_slewed,
+    input logic [      SLOTS-1:0] slew_reduced,
+    input logic [SECONDARY_W-1:0] slewed_pilot_secondary,
+    input logic [SECONDARY_W-1:0] slewed_data_secondary,
+    input logic [            7:0] pilot_secondary_length,
+    input logic [            7:0] data_secondary_length
 );
 
   // ==========================================================================
@@ -246,6 +256,33 @@ module kg_corr_checker
 
   logic unused_issue;
   assign unused_issue = ^issue;
+
+  // ==========================================================================
+  // Slewed window
+  // ==========================================================================
+
+  // The secondary indices of the slewed window come from a reduction in the
+  // job preparation, which must be finished and in range when it is loaded
+  a_slew_secondary_reduced :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+                   replica_load && load_slewed |-> slew_reduced[replica_load_slot] &&
+      (8'(slewed_pilot_secondary) < pilot_secondary_length) &&
+      (8'(slewed_data_secondary) < data_secondary_length));
+
+  // An epoch spans at least a block, so a job has at most one slewed pass
+  logic slewed_pass_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart || run_take) begin
+      slewed_pass_q <= 1'b0;
+    end else if (issue_valid && issue.slew) begin
+      slewed_pass_q <= 1'b1;
+    end
+  end
+
+  a_one_slew_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+                   issue_valid && issue.slew |-> !slewed_pass_q);
 
   // ==========================================================================
   // Quiet in reset

@@ -17,3 +17,17 @@ bind kg_replica_source kg_replica_checker #(
     .count      (count_q),
     .take_select(take_select)
 );
+
+bind kg_replica_window kg_replica_window_checker #(
+    .SHIFTS(SHIFTS)
+) window_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .load       (load),
+    .source_load(source_load),
+    .filling    (state_q == WINDOW_FILL),
+    .ready      (ready),
+    .shift      (shift),
+    .advance    (advance)
+);

@@ -39,7 +39,7 @@ module kg_replica_source
 );
 
   localparam int STEPS = 4;
-  localparam int QUEUE = 40;
+  localparam int QUEUE = 48;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE + 1);
   localparam int UNLOAD = 8;
   localparam int SEGMENTS = 2;
@@ -410,8 +410,9 @@ module kg_replica_source
   end
 
   // A whole unload step fits while the queue holds at most QUEUE - 8 chips.
-  // The queue is deep enough that the engine's 32-chip issue threshold is
-  // reached without unloading into a nearly full queue.
+  // The unload starts a cycle after the count falls to that level, and a
+  // pass can take four chips meanwhile, so the queue is 48 deep to keep the
+  // count at the engine's 32-chip issue threshold or above at full rate.
   assign unload_go    = memory && segment_ready_q[read_index_q] && count_room_q;
   assign unload       = unload_go ? segment_unload[read_index_q] : '0;
   assign segment_done = unload_go && segment_last[read_index_q];

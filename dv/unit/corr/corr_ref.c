@@ -61,6 +61,7 @@ typedef struct {
   int records;
   int boundary_seen, update_used, tic_latched;
   int boundary_pending; /* the epoch ended on the last sample of a block */
+  int64_t slew_sample;  /* first sample after the last slew */
 } channel_t;
 
 static channel_t channels[CHANNELS];
@@ -189,7 +190,11 @@ void cref_start(int ch, long long n0, int e0, int period, int chip, int secondar
   c->taps[2] = l;
   c->taps[3] = vl;
   c->period_end = c->periods;
-  if (c->periods * c->length - (period * c->length + chip) < min_epoch(c)) c->period_end = 2 * c->periods;
+  {
+    int remaining = c->periods * c->length - (period * c->length + chip);
+    if (remaining < min_epoch(c) || (remaining == min_epoch(c) && fraction != 0))
+      c->period_end = 2 * c->periods;
+  }
   c->flags = 1 << FLAG_FIRST;
   c->boundary_pending = 0;
   c->commands = 0;
@@ -247,15 +252,21 @@ typedef struct {
   int fraction, quotient, chip, period, lengthened;
 } slew_t;
 
-static slew_t slew_position(const channel_t *c, int32_t slew) {
+/* A slew at the start sample is added to the start position, and a nonzero
+   start fraction then counts as a nonzero s_f */
+static slew_t slew_position(const channel_t *c, int32_t slew, int at_start) {
   slew_t s;
   int64_t whole = (int64_t)slew >> 8;
   int64_t epoch_chips = (int64_t)c->periods * c->length;
+  int64_t chip = at_start ? c->chip : 0;
+  int64_t target = (at_start ? (int64_t)c->period * c->length : 0) + chip + whole;
+  int64_t remaining = epoch_chips - floor_mod(target, epoch_chips);
+  int fractional = (slew & 255) != 0 || (at_start && c->fraction != 0);
   s.fraction = slew & 255;
-  s.quotient = floor_div(whole, c->length);
-  s.chip = floor_mod(whole, c->length);
-  s.period = floor_mod(whole, epoch_chips) / c->length;
-  s.lengthened = (epoch_chips - floor_mod(whole, epoch_chips)) < min_epoch(c);
+  s.quotient = floor_div(chip + whole, c->length);
+  s.chip = floor_mod(target, c->length);
+  s.period = floor_mod(target, epoch_chips) / c->length;
+  s.lengthened = remaining < min_epoch(c) || (remaining == min_epoch(c) && fractional);
   return s;
 }
 
@@ -268,7 +279,7 @@ static void advance_chip(channel_t *c) {
   }
 }
 
-static void apply(channel_t *c, const merged_t *m) {
+static void apply(channel_t *c, const merged_t *m, int at_start) {
   if (!m->valid) return;
   c->update_used = 1;
   if (m->code_rate_valid) c->code_rate = m->code_rate;
@@ -278,7 +289,7 @@ static void apply(channel_t *c, const merged_t *m) {
     for (int t = 0; t < 4; t++) c->taps[t] = (int16_t)(m->taps >> (16 * t));
   }
   if (m->slew_valid) {
-    slew_t s = slew_position(c, m->slew);
+    slew_t s = slew_position(c, m->slew, at_start);
     uint64_t sum;
     c->chip = s.chip;
     c->period = s.period;
@@ -289,6 +300,7 @@ static void apply(channel_t *c, const merged_t *m) {
     c->fraction = (uint32_t)sum;
     if (sum >> 32) advance_chip(c);
     c->flags |= 1 << FLAG_SLEW;
+    c->slew_sample = c->next;
   }
 }
 
@@ -387,7 +399,7 @@ static void epoch_boundary(channel_t *c, int ch, int64_t last) {
     c->stopped = 1;
     c->update_used = 1;
   } else {
-    apply(c, &m);
+    apply(c, &m, 0);
   }
 }
 
@@ -417,7 +429,7 @@ int cref_run(int ch, long long end) {
         c->update_used = 1;
         break;
       }
-      apply(c, &m);
+      apply(c, &m, 1);
     }
 
     if (c->tic_valid && c->tic == n) {
@@ -455,6 +467,19 @@ int cref_run(int ch, long long end) {
     }
   }
   return c->records;
+}
+
+/* Sample at which the run up to `end` would apply a slew, or -1. The run is
+   made on a copy, so the channel is left as it was. */
+long long cref_slew_sample(int ch, long long end) {
+  static channel_t saved;
+  long long sample;
+  saved = channels[ch];
+  channels[ch].slew_sample = -1;
+  cref_run(ch, end);
+  sample = channels[ch].slew_sample;
+  channels[ch] = saved;
+  return sample;
 }
 
 /* ==========================================================================
@@ -537,7 +562,7 @@ int cref_update(int ch, int epoch, unsigned *words) {
   words[8] = (uint32_t)m.slew;
   words[9] = (uint32_t)m.stop;
   if (m.slew_valid) {
-    slew_t s = slew_position(c, m.slew);
+    slew_t s = slew_position(c, m.slew, c->next == c->start && (uint32_t)epoch == c->epoch);
     int wraps, tail = back_chip(c, s.chip, &wraps);
     words[10] = (uint32_t)s.fraction;
     words[11] = (uint32_t)s.chip;

@@ -90,6 +90,10 @@ module tb_corr;
     input int ch,
     output int unsigned words[STATE_WORDS]
   );
+  import "DPI-C" function longint cref_slew_sample(
+    input int ch,
+    input longint end_sample
+  );
   import "DPI-C" function int cref_update(
     input int ch,
     input int epoch,
@@ -146,6 +150,15 @@ module tb_corr;
   // Full code rate and slews whose fraction is at least 5/8 chip, so that a
   // slew at an epoch end can carry the code a chip further
   bit fast_code = 1'b0;
+
+  // Slew cases of +slew_case: wrap, min_epoch, start, stop, tic, block_end
+  string slew_case = "";
+
+  // Code-memory loads hold the port one cycle in four
+  bit codemem_loads = 1'b0;
+
+  // Long memory codes in the split mode
+  bit split_memory = 1'b0;
 
   function automatic void fail(input string message);
     errors++;
@@ -238,7 +251,9 @@ module tb_corr;
   assign codemem.req_ready = codemem_ready_q;
 
   always @(posedge clk) begin
-    codemem_ready_q <= ($urandom_range(0, 99) >= stall_percent);
+    codemem_ready_q <= ($urandom_range(
+        0, 99
+    ) >= stall_percent) && !(codemem_loads && (cycle % 4 == 3));
     codemem_pipe_valid <= {
       codemem_pipe_valid[CODEMEM_LATENCY_MAX-2:0], codemem.req_valid && codemem.req_ready
     };
@@ -280,6 +295,11 @@ module tb_corr;
   int          slews_lengthened = 0;
   int          slews_min_epoch = 0;
   int          rate_boundaries = 0;
+  int          start_slews = 0;
+  int          stop_slews = 0;
+  int          tic_slews = 0;
+  int          tic_on_slew = 0;
+  int          tic_on_slew_lane0 = 0;
   longint      overrun_block = -1;
   int          restarts_left           [      CHANNELS];
   int          restart_cycle = -1;
@@ -294,6 +314,42 @@ module tb_corr;
 
   function automatic int unsigned random_mask();
     return $urandom_range(1, 16383);
+  endfunction
+
+  // Slew of a case, in 1/256 chip
+  function automatic int case_slew(input string name, input int length, input int periods,
+                                   input int min_epoch);
+    int epoch_chips, fraction, value;
+    epoch_chips = length * periods;
+    fraction = ($urandom_range(0, 1) == 0) ? 0 : random_range(1, 255);
+    case (name)
+      // Across the primary wrap in either direction, often past the
+      // secondary wrap as well
+      "wrap": begin
+        int wraps;
+        wraps = ($urandom_range(0, 3) == 0) ? random_range(1, 130) : random_range(1, 3);
+        if ($urandom_range(0, 1) == 0) wraps = -wraps;
+        if ($urandom_range(0, 3) == 0) value = 256 * random_range(-16, -1) + fraction;
+        else value = 256 * (wraps * length + random_range(-3, 2)) + fraction;
+      end
+      // Remaining length just below, at or just above the minimum
+      "min_epoch": begin
+        int grid;
+        grid  = epoch_chips - min_epoch + random_range(-1, 1);
+        value = 256 * (random_range(-2, 2) * epoch_chips + grid) + fraction;
+      end
+      // Whole epochs, which keep the epoch ends on block ends
+      "block_end": begin
+        value = ($urandom_range(0, 3) == 0) ? random_range(-512, 512) :
+            256 * epoch_chips * random_range(-3, 3);
+      end
+      default: begin
+        value = ($urandom_range(0, 1) == 0) ? random_range(-512, 512) :
+            256 * length * random_range(-3, 3) + random_range(-300, 300);
+        if (fast_code) value = (value & ~255) | random_range(160, 255);
+      end
+    endcase
+    return value;
   endfunction
 
   function automatic void configure(input int ch, input int band, input bit long_code,
@@ -327,10 +383,20 @@ module tb_corr;
       if (periods > 255) periods = 255;
       if (periods * length < min_epoch) periods = (min_epoch + length - 1) / length;
     end
+    if (slew_case == "min_epoch" && !block_end) begin
+      // Epochs of the minimum length or just above it
+      if ($urandom_range(0, 1) == 0) length = min_epoch >> random_range(0, 5);
+      else length = random_range(3, 600);
+      periods = (min_epoch + length - 1) / length;
+    end
     modulation = random_range(0, 2);
     data_enable = random_range(0, 3) != 0;
     pilot_ls = ($urandom_range(0, 2) == 0) ? 1 : random_range(2, 128);
     data_ls = ($urandom_range(0, 2) == 0) ? 1 : random_range(2, 128);
+    if (slew_case == "wrap") begin
+      pilot_ls = random_range(2, 128);
+      data_ls  = random_range(2, 128);
+    end
 
     cfg[ch] = '0;
     cfg[ch].band = BAND_W'(band);
@@ -395,6 +461,7 @@ module tb_corr;
       code_rate = max_rate;
       fraction  = $urandom_range(0, 32'h7FFF_FFFF);
     end
+    if (slew_case == "start" && $urandom_range(0, 2) == 0) fraction = 0;
     for (int tap = 0; tap < 4; tap++) taps[tap] = random_range(-2048, 2048);
     start_lanes[n0%8]++;
     cref_start(ch, n0, e0, period, chip, secondary, fraction, $urandom(), int'($urandom()),
@@ -417,7 +484,15 @@ module tb_corr;
         value |= longint'(16'(random_range(-2048, 2048))) << (16 * tap);
         cref_command(ch, epoch, CMD_TAPS, value);
       end
-      if (!block_end && $urandom_range(0, 3) == 0) begin
+      if (slew_case != "") begin
+        if ((slew_case == "start" && epoch == e0) || $urandom_range(0, 1) == 0) begin
+          cref_command(ch, epoch, CMD_SLEW, longint'(case_slew(slew_case, length, periods, min_epoch
+                       )));
+          if (slew_case == "stop" && $urandom_range(0, 3) == 0) begin
+            cref_command(ch, epoch + random_range(0, 1), CMD_STOP, 0);
+          end
+        end
+      end else if (!block_end && $urandom_range(0, 3) == 0) begin
         int span, value;
         span = 2 * periods * length * 256;
         case ($urandom_range(
@@ -437,7 +512,7 @@ module tb_corr;
     end
 
     tic_sample[ch]  = n0 + random_range(0, 6 * BLOCK_SAMPLES);
-    tic_pending[ch] = ($urandom_range(0, 1) == 0);
+    tic_pending[ch] = ($urandom_range(0, 1) == 0) && (slew_case != "tic");
     if (tic_pending[ch]) cref_tic(ch, tic_sample[ch]);
 
     next_block[ch]  = n0 / BLOCK_SAMPLES;
@@ -538,7 +613,8 @@ module tb_corr;
           ch = (pick + step) % channel_count;
           if (finished[ch] && !held[ch] && (restarts_left[ch] > 0) && (ch != overrun_channel)) begin
             restarts_left[ch]--;
-            configure(ch, int'(cfg[ch].band), 1'b0, cfg[ch].pilot.memory, cfg[ch].data.memory,
+            configure(ch, int'(cfg[ch].band), split_memory, cfg[ch].pilot.memory,
+                      cfg[ch].data.memory,
                       (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band],
                       mode == "block_end");
           end
@@ -554,6 +630,23 @@ module tb_corr;
             state        = to_state(state_words);
             update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
             update_valid = cref_update(ch, update_epoch, update_words);
+
+            // TIC on the slew sample or next to it
+            if (slew_case == "tic" && !tic_pending[ch]) begin
+              longint slewed, tic;
+              slewed = cref_slew_sample(ch, (block + 1) * BLOCK_SAMPLES);
+              if (slewed >= 0) begin
+                tic = slewed + random_range(-1, 1);
+                if (tic < longint'(state.next_sample)) tic = slewed;
+                if (tic >= (block + 1) * BLOCK_SAMPLES) tic = slewed;
+                cref_tic(ch, tic);
+                tic_sample[ch]  = tic;
+                tic_pending[ch] = 1'b1;
+                tic_slews++;
+                if (tic == slewed) tic_on_slew++;
+                if (tic == slewed && slewed % 8 == 0) tic_on_slew_lane0++;
+              end
+            end
 
             ring_write_to(cfg[ch].band, block);
             if (ch == overrun_channel && block == overrun_block) begin
@@ -589,9 +682,12 @@ module tb_corr;
               if (whole >= int'(cfg[ch].length)) slews_wrap_forward++;
               if (whole < 0 && update_words[11] != 0) slews_wrap_back++;
               if (update_words[13] != 0) slews_lengthened++;
+              if (first_job[ch]) start_slews++;
               if (int'(cfg[ch].length) * int'(cfg[ch].periods) < ((cfg[ch].band == BAND_G1) ? 256 : 512) + int'(cfg[ch].length))
                 slews_min_epoch++;
             end
+            if (flags[2] && update_valid != 0 && update_words[7] != 0 && update_words[9] != 0)
+              stop_slews++;
             if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
               rate_boundaries++;
             offered_end <= flags[0] != 0;
@@ -900,6 +996,9 @@ module tb_corr;
     void'($value$plusargs("seed=%d", seed));
     debug = $test$plusargs("debug");
     fast_code = $test$plusargs("fast_code");
+    codemem_loads = $test$plusargs("codemem_loads");
+    split_memory = $test$plusargs("split_memory");
+    void'($value$plusargs("slew_case=%s", slew_case));
     void'($urandom(seed));
     cref_seed(seed);
     foreach (boundary_lanes[lane]) begin
@@ -935,7 +1034,8 @@ module tb_corr;
       "split": begin
         stall_percent = 0;
         for (int ch = 0; ch < CHANNELS; ch++)
-        configure(ch, random_range(0, 2), 1'b0, 1'b0, 1'b0, 1, 1'b0);
+        configure(ch, random_range(0, 2), split_memory, split_memory, split_memory && ch[1], 1,
+                  1'b0);
       end
       "block_end": begin
         for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b1);
@@ -979,6 +1079,17 @@ module tb_corr;
     $display(
         "tb_corr: slews %0d: %0d backward, %0d over the primary wrap forward, %0d backward, %0d lengthened, %0d on a minimum-length epoch",
         slews, slews_back, slews_wrap_forward, slews_wrap_back, slews_lengthened, slews_min_epoch);
+    $display(
+        "tb_corr: slew case '%s': %0d start slews, %0d slews with a stop, %0d TICs at a slew (%0d on the slew sample, %0d of them on lane 0)",
+        slew_case, start_slews, stop_slews, tic_slews, tic_on_slew, tic_on_slew_lane0);
+    if (slew_case == "wrap" && (slews_wrap_forward == 0 || slews_wrap_back == 0))
+      fail("no slew across the primary wrap in one direction");
+    if (slew_case == "min_epoch" && (slews_min_epoch == 0 || slews_lengthened == 0))
+      fail("no lengthened slew on a minimum-length epoch");
+    if (slew_case == "start" && start_slews == 0) fail("no slew at a start sample");
+    if (slew_case == "stop" && stop_slews == 0) fail("no stop on a slewed epoch");
+    if (slew_case == "tic" && tic_slews == 0) fail("no TIC at a slew");
+    if (slew_case == "block_end" && slews == 0) fail("no slew at a block end");
     $display("tb_corr: epoch ends per lane %p, starts per lane %p, TIC per lane %p",
              boundary_lanes, start_lanes, tic_lanes);
     if (last_group_slot >= 0)
