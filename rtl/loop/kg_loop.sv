@@ -58,20 +58,25 @@ module kg_loop
   // Intake
   // ==========================================================================
 
-  logic [NUM_CHANNELS-1:0] lock_q;
-  logic [NUM_CHANNELS-1:0] lock_next;
-  logic [       SLOTS-1:0] used_q;
-  logic [      SLOT_W-1:0] alloc_q;
-  logic [             4:0] gap_q;
-  logic [        CH_W-1:0] in_channel;
-  logic                    accept;
-  logic                    looked_up_valid_q;
-  logic [        CH_W-1:0] looked_up_q;
-  logic                    looked_up_locked_q;
-  logic                    any_locked_q;
-  logic                    locked;
+  logic            [NUM_CHANNELS-1:0] lock_q;
+  logic            [NUM_CHANNELS-1:0] lock_next;
+  logic            [       SLOTS-1:0] used_q;
+  logic            [      SLOT_W-1:0] alloc_q;
+  logic            [             4:0] gap_q;
+  logic            [        CH_W-1:0] in_channel;
+  logic                               accept;
+  logic                               looked_up_valid_q;
+  logic            [        CH_W-1:0] looked_up_q;
+  logic                               looked_up_locked_q;
+  logic                               any_locked_q;
+  logic                               locked;
 
-  assign in_channel = CH_W'(dumps.data[12:6]);
+  dump_record_t                       in_dump;
+  command_record_t                    in_command;
+
+  assign in_dump = dump_record_t'(dumps.data);
+  assign in_command = command_record_t'(dumps.data);
+  assign in_channel = CH_W'(in_dump.header.channel);
 
   // The lock of the channel at the port is looked up a cycle ahead, so
   // that ready does not wait on a 128-way select of the port's own data.
@@ -105,9 +110,7 @@ module kg_loop
   logic     [        CH_W-1:0]                     taken_channel_q;
   logic                                            taken_closing;
 
-  assign in_op = record_op(
-      record_e'(dumps.data[3:0]), dumps.data[23:16], command_e'(dumps.data[27:24])
-  );
+  assign in_op = record_op(in_dump.header.kind, in_command.status, in_command.opcode);
   assign taken_closing = taken_q && (taken_op_q == OP_DUMP) &&
       (window_dumps_q[taken_channel_q] == WINDOW_COUNT_W'(WINDOW_DUMPS - 1));
 
@@ -189,7 +192,7 @@ module kg_loop
   logic        [MAGNITUDE_W-1:0]                 disc_very_late;
   logic signed [           15:0]                 disc_early_late;
 
-  assign in_sums = dumps.data[RECORD_W-1:4*ACC_W];
+  assign in_sums = in_dump.sums;
 
   kg_loop_discriminator discriminator_inst (
       .clk                 (clk),
