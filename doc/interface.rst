@@ -932,7 +932,11 @@ epoch length as after a slew (section 4.9), so that no epoch shorter than
 the minimum is ever dumped.
 
 A START is applied when it reaches the head of the channel's queue, and its
-status is written then. The sample ``n0`` can lie in the future (the channel
+status is written then. STARTs are taken one at a time, in push order. Each
+waits for the code generator state of its start chip, which is stepped from
+the initial state 16 chips a core cycle, so one START can take up to about
+1,030 core cycles, and a START pushed behind others waits for theirs. The
+channel counts as active from the push (section 8.6) through this wait. The sample ``n0`` can lie in the future (the channel
 waits) or in the past within the ring's intact window. If sample ``n0`` is
 older than the intact window when the channel is first dispatched, the
 channel stops with OVERRUN.
@@ -1152,7 +1156,7 @@ following table.
    * - APPLIED
      - 0
      - Applied at the first sample of its epoch. A START is applied when it
-       is accepted, because an idle channel has nothing else queued.
+       reaches the head of its queue (section 4.7).
    * - LATE
      - 4
      - Its epoch had already begun when it was due to be staged
