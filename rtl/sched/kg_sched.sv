@@ -286,26 +286,26 @@ module kg_sched
   );
 
   // Stages D to F
-  logic                                      f_dispatch;
-  logic                                      f_cancel;
-  logic                                      f_overrun;
-  logic       [  CHANNEL_W-1:0]              f_channel;
-  logic       [      LAG_W-1:0]              f_lag;
-  logic       [       CH_W-1:0]              f_index;
-  logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
-  logic       [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
-  logic       [NUM_ENGINES-1:0]              engine_mode_valid;
-  loop_mode_e [NUM_ENGINES-1:0]              engine_mode;
-  logic       [NUM_ENGINES-1:0][        1:0] engine_rate_command;
-  logic       [NUM_CHANNELS-1:0][       1:0] rate_command_q;
-  logic       [     BAND_W-1:0]              c_band;
-  logic       [  TIC_SLOTS-1:0]              c_tic_pending;
+  logic                                       f_dispatch;
+  logic                                       f_cancel;
+  logic                                       f_overrun;
+  logic       [   CHANNEL_W-1:0]              f_channel;
+  logic       [       LAG_W-1:0]              f_lag;
+  logic       [        CH_W-1:0]              f_index;
+  logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
+  logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
+  logic       [ NUM_ENGINES-1:0]              engine_mode_valid;
+  loop_mode_e [ NUM_ENGINES-1:0]              engine_mode;
+  logic       [ NUM_ENGINES-1:0][        1:0] engine_rate_command;
+  logic       [NUM_CHANNELS-1:0][        1:0] rate_command_q;
+  logic       [      BAND_W-1:0]              c_band;
+  logic       [   TIC_SLOTS-1:0]              c_tic_pending;
 
   // The band of the channel picked in stage B is read through the pick's
   // one-hot vector, beside the channel number, so that stage C goes
   // straight to the ring views
-  logic [BAND_W-1:0] pick_band;
-  logic [BAND_W-1:0] c_band_q;
+  logic       [      BAND_W-1:0]              pick_band;
+  logic       [      BAND_W-1:0]              c_band_q;
 
   always_comb begin
     pick_band = '0;
@@ -326,42 +326,42 @@ module kg_sched
   kg_sched_dispatch #(
       .NUM_ENGINES(NUM_ENGINES)
   ) dispatch_inst (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .restart           (restart),
-      .c_valid           (c_valid_q),
-      .c_channel         (c_channel),
-      .c_pass            (c_pass),
-      .pick_valid        (pick_valid),
-      .pick_channel      (CHANNEL_W'(pick_channel)),
-      .any_engine_free   (any_engine_free),
-      .c_mode            (mode_q[c_index]),
-      .c_loop_written    (loop_written_q[c_index]),
-      .c_rate_command    (rate_command_q[c_index]),
-      .c_band            (c_band),
-      .c_newest          (newest_any[c_band]),
-      .c_first           (first_any[c_band]),
-      .c_ring_valid      (band_valid_any[c_band]),
-      .cfg_rdata         (cfg_rdata),
-      .state_rdata       (state_rdata),
-      .command_rdata     (command_rdata),
-      .loop_rdata        (loop_rdata),
-      .slew_command_rdata(slew_command_rdata),
-      .slew_loop_rdata   (slew_loop_rdata),
-      .complete_any      (complete_any),
-      .tic_count         (tic.slot_count),
-      .c_tic_pending     (c_tic_pending),
-      .f_dispatch        (f_dispatch),
-      .f_cancel          (f_cancel),
-      .f_overrun         (f_overrun),
-      .f_channel         (f_channel),
-      .f_lag             (f_lag),
-      .dispatch          (dispatch),
-      .writeback_taken   (writeback_valid & writeback_ready),
-      .engine_epoch      (engine_epoch),
-      .engine_next_epoch (engine_next_epoch),
-      .engine_mode_valid (engine_mode_valid),
-      .engine_mode       (engine_mode),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .restart            (restart),
+      .c_valid            (c_valid_q),
+      .c_channel          (c_channel),
+      .c_pass             (c_pass),
+      .pick_valid         (pick_valid),
+      .pick_channel       (CHANNEL_W'(pick_channel)),
+      .any_engine_free    (any_engine_free),
+      .c_mode             (mode_q[c_index]),
+      .c_loop_written     (loop_written_q[c_index]),
+      .c_rate_command     (rate_command_q[c_index]),
+      .c_band             (c_band),
+      .c_newest           (newest_any[c_band]),
+      .c_first            (first_any[c_band]),
+      .c_ring_valid       (band_valid_any[c_band]),
+      .cfg_rdata          (cfg_rdata),
+      .state_rdata        (state_rdata),
+      .command_rdata      (command_rdata),
+      .loop_rdata         (loop_rdata),
+      .slew_command_rdata (slew_command_rdata),
+      .slew_loop_rdata    (slew_loop_rdata),
+      .complete_any       (complete_any),
+      .tic_count          (tic.slot_count),
+      .c_tic_pending      (c_tic_pending),
+      .f_dispatch         (f_dispatch),
+      .f_cancel           (f_cancel),
+      .f_overrun          (f_overrun),
+      .f_channel          (f_channel),
+      .f_lag              (f_lag),
+      .dispatch           (dispatch),
+      .writeback_taken    (writeback_valid & writeback_ready),
+      .engine_epoch       (engine_epoch),
+      .engine_next_epoch  (engine_next_epoch),
+      .engine_mode_valid  (engine_mode_valid),
+      .engine_mode        (engine_mode),
       .engine_rate_command(engine_rate_command)
   );
 
@@ -397,28 +397,28 @@ module kg_sched
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ENGINES (NUM_ENGINES)
   ) writeback_inst (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .take_enable      (request_queue_ready && !control_state_write && !control_request_valid),
-      .writeback        (writeback),
-      .engine_epoch     (engine_epoch),
-      .engine_next_epoch(engine_next_epoch),
-      .engine_mode_valid(engine_mode_valid),
-      .engine_mode      (engine_mode),
-      .channel_mode     (mode_q),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .take_enable        (request_queue_ready && !control_state_write && !control_request_valid),
+      .writeback          (writeback),
+      .engine_epoch       (engine_epoch),
+      .engine_next_epoch  (engine_next_epoch),
+      .engine_mode_valid  (engine_mode_valid),
+      .engine_mode        (engine_mode),
+      .channel_mode       (mode_q),
       .engine_rate_command(engine_rate_command),
-      .taken            (wb_taken),
-      .channel          (wb_channel),
-      .state            (wb_state),
-      .boundary         (wb_boundary),
-      .stopped          (wb_stopped),
-      .overrun          (wb_overrun),
-      .mode_after       (wb_mode_after),
-      .epoch_began      (wb_epoch_began),
-      .rate_command     (wb_rate_command),
-      .request          (wb_request),
-      .request_kind     (wb_request_kind),
-      .request_epoch    (wb_request_epoch)
+      .taken              (wb_taken),
+      .channel            (wb_channel),
+      .state              (wb_state),
+      .boundary           (wb_boundary),
+      .stopped            (wb_stopped),
+      .overrun            (wb_overrun),
+      .mode_after         (wb_mode_after),
+      .epoch_began        (wb_epoch_began),
+      .rate_command       (wb_rate_command),
+      .request            (wb_request),
+      .request_kind       (wb_request_kind),
+      .request_epoch      (wb_request_epoch)
   );
 
   assign wb_index = CH_W'(wb_channel);
@@ -746,13 +746,14 @@ module kg_sched
   // ==========================================================================
 
   kg_sched_status #(
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ENGINES (NUM_ENGINES)
   ) status_inst (
       .clk           (clk),
       .rst_n         (rst_n),
       .engine_clear  (engine_clear),
       .engine_busy   (engine_busy),
-      .started       (started),
+      .window_active (window_active),
       .stop_counts   (stop_counts),
       .stopped_reason(stopped_reason),
       .status        (status),

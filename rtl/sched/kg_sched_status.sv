@@ -6,16 +6,17 @@ module kg_sched_status
   import kg_pkg::*;
   import kg_sched_pkg::*;
 #(
-    parameter int NUM_ENGINES = 2
+    parameter int NUM_CHANNELS = 128,
+    parameter int NUM_ENGINES  = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                   engine_clear,
-    input logic [NUM_ENGINES-1:0] engine_busy,
-    input logic                   started,
-    input logic                   stop_counts,
-    input logic [            7:0] stopped_reason,
+    input logic                    engine_clear,
+    input logic [ NUM_ENGINES-1:0] engine_busy,
+    input logic [NUM_CHANNELS-1:0] window_active,
+    input logic                    stop_counts,
+    input logic [             7:0] stopped_reason,
 
     output sched_status_t status,
     output logic          overrun_event
@@ -38,39 +39,63 @@ module kg_sched_status
       .total_count(total_count)
   );
 
-  // The counters follow the channel events a cycle late, which keeps the
-  // record handshake behind a stop off their adders.
-  logic started_q;
-  logic stop_q;
+  // The overrun counter follows the stop a cycle late, which keeps the
+  // record handshake behind a stop off its adder.
   logic overrun_stop_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      started_q      <= 1'b0;
-      stop_q         <= 1'b0;
-      overrun_stop_q <= 1'b0;
+      overrun_stop_q  <= 1'b0;
+      overrun_count_q <= '0;
+      overrun_event_q <= 1'b0;
     end else begin
-      started_q      <= started;
-      stop_q         <= stop_counts;
-      overrun_stop_q <= stop_counts && stopped_reason == REASON_OVERRUN;
+      overrun_stop_q  <= stop_counts && stopped_reason == REASON_OVERRUN;
+      overrun_event_q <= overrun_stop_q;
+      if (overrun_stop_q) begin
+        overrun_count_q <= overrun_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Active channel count
+  // ==========================================================================
+
+  // A channel counts from the acceptance of its START, which the window's
+  // active flags follow, so the count is the number of flags set. It is
+  // summed in two registered steps of eight channels and then the groups.
+  localparam int GROUP = 8;
+  localparam int GROUPS = (NUM_CHANNELS + GROUP - 1) / GROUP;
+  localparam int GROUP_COUNT_W = $clog2(GROUP + 1);
+
+  logic [GROUPS*GROUP-1:0]                    active_padded;
+  logic [      GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
+  logic [             7:0]                    active_sum;
+
+  assign active_padded = (GROUPS * GROUP)'(window_active);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_count_q <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_count_q[group] <= GROUP_COUNT_W'($countones(active_padded[group*GROUP+:GROUP]));
+      end
+    end
+  end
+
+  always_comb begin
+    active_sum = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      active_sum = active_sum + 8'(group_count_q[group]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      overrun_count_q <= '0;
-      active_count_q  <= '0;
-      overrun_event_q <= 1'b0;
+      active_count_q <= '0;
     end else begin
-      overrun_event_q <= overrun_stop_q;
-      if (overrun_stop_q) begin
-        overrun_count_q <= overrun_count_q + 1'b1;
-      end
-      if (started_q && !stop_q) begin
-        active_count_q <= active_count_q + 1'b1;
-      end else if (stop_q && !started_q) begin
-        active_count_q <= active_count_q - 1'b1;
-      end
+      active_count_q <= active_sum;
     end
   end
 
