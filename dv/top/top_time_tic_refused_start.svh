@@ -19,6 +19,7 @@ localparam int REFUSED_LENGTH = 16383;
 localparam int REFUSED_PROBE_WORD = 25;
 localparam int REFUSED_MARGIN = 64 + 16;
 localparam longint unsigned REFUSED_WAIT_CYCLES = 40000;
+localparam longint unsigned REFUSED_SPACING = 8192;
 
 typedef enum int {
   REFUSE_LENGTH,
@@ -72,16 +73,22 @@ function automatic channel_words_t refused_words(input int band, input refusal_e
   return words;
 endfunction
 
-// Cycles at which the receiver count reaches `count`, and `count` plus the
-// trail of the latest count, between which an armed TIC due there is set
-longint unsigned refused_reach_low = 0;
-longint unsigned refused_reach_high = 0;
+// First cycle at which the receiver count reached each count of the round
+longint unsigned refused_reach[longint unsigned];
+bit refused_logging = 1'b0;
 
-task automatic refused_watch_count(input longint unsigned count);
-  while (u_monitor.count < count) @(posedge core_clk);
-  refused_reach_low = u_watchdog.cycles;
-  while (u_monitor.count < count + LATEST_TRAIL) @(posedge core_clk);
-  refused_reach_high = u_watchdog.cycles + TIC_NOW_CYCLES;
+task automatic refused_log_counts();
+  longint unsigned next = u_monitor.count + 1;
+
+  refused_reach.delete();
+  refused_logging = 1'b1;
+  while (refused_logging) begin
+    @(posedge core_clk);
+    while (next <= u_monitor.count) begin
+      refused_reach[next] = u_watchdog.cycles;
+      next++;
+    end
+  end
 endtask
 
 typedef struct {
@@ -106,23 +113,27 @@ endtask
 // Pushes `unknown` commands that fail their entry checks, the blockers and
 // the refused STARTs, from `lead` counts before the armed TIC is set. With
 // `lead` at 0 the TIC is armed just after the pushes instead, at a count
-// `quick_lead` ahead of the newest before them. The STARTs are then probed
-// through the channel window until they have left and the TIC has been set.
-task automatic refused_round(input refused_case_t cases[REFUSED_VICTIMS],
-                             inout longint unsigned tic_count, input int lead, input int quick_lead,
-                             input int blockers, input int unknown, output refused_times_t times);
+// `quick_lead` ahead of the newest before them, and the pushes wait until
+// that count keeps the spacing from the previous TIC `previous`. The STARTs
+// are then probed through the channel window until they have left and
+// TIC_STATUS shows TIC `number` set.
+task automatic refused_round(input refused_case_t cases[REFUSED_VICTIMS], input int number,
+                             inout longint unsigned tic_count, input longint unsigned previous,
+                             input int lead, input int quick_lead, input int blockers,
+                             input int unknown, output refused_times_t times);
   logic [31:0] active;
+  logic [31:0] status;
   int unsigned probed = 0;
+  bit seen = 1'b0;
+  longint unsigned seen_count = 0;
+  longint unsigned settled = 0;
 
   times = '{default: 0};
-  refused_reach_low = 0;
-  refused_reach_high = 0;
-  if (lead != 0) begin
-    fork
-      refused_watch_count(tic_count - REFUSED_ARM_LEAD);
-    join_none
-    time_wait_count(tic_count - REFUSED_ARM_LEAD - lead);
-  end
+  fork
+    refused_log_counts();
+  join_none
+  if (lead != 0) time_wait_count(tic_count - REFUSED_ARM_LEAD - lead);
+  else if (previous != 0) time_wait_count(previous + REFUSED_SPACING - quick_lead);
   for (int k = 0; k < unknown; k++) begin
     fw_push_okay(REFUSED_OTHER_CHANNEL, REFUSED_UNKNOWN_OPCODE, 8'(100 + k), 0, 64'd0);
   end
@@ -140,12 +151,7 @@ task automatic refused_round(input refused_case_t cases[REFUSED_VICTIMS],
     time_start(channel, band, start, 20, 8'd3, BAND_MIN_CHIPS[band], BAND_MAX_CODE_RATE[band]);
   end
   times.pushed = u_watchdog.cycles;
-  if (lead == 0) begin
-    fork
-      refused_watch_count(tic_count - REFUSED_ARM_LEAD);
-    join_none
-    time_tic_arm(tic_count);
-  end
+  if (lead == 0) time_tic_arm(tic_count);
 
   // Channels whose START was accepted and that a later probe finds active
   // were active at the read of ACTIVE_CHANNELS as well.
@@ -164,6 +170,9 @@ task automatic refused_round(input refused_case_t cases[REFUSED_VICTIMS],
          ));
   end
 
+  // Once NUMBER shows the TIC, T - 64 lies at most 7 counts above the
+  // receiver count read then. The sweeps run on until the margin around
+  // the latest moment that allows for the TIC's setting has passed.
   do begin
     longint unsigned sweep = u_watchdog.cycles;
     int unsigned count = 0;
@@ -176,16 +185,81 @@ task automatic refused_round(input refused_case_t cases[REFUSED_VICTIMS],
     end
     if (count == REFUSED_VICTIMS) times.all_active = sweep;
     if (count == 0 && times.all_idle == 0) times.all_idle = u_watchdog.cycles;
-  end while ((times.all_idle == 0 || refused_reach_high == 0 ||
-              u_watchdog.cycles < refused_reach_high + REFUSED_MARGIN) &&
+    if (!seen) begin
+      u_axil.read(REG_TIC_STATUS, status);
+      seen = int'(status[15:8]) == number;
+      seen_count = u_monitor.count + 7 + LATEST_TRAIL;
+    end
+    if (seen && settled == 0 && refused_reach.exists(seen_count)) begin
+      settled = refused_reach[seen_count] + TIC_NOW_CYCLES + REFUSED_MARGIN;
+    end
+  end while ((times.all_idle == 0 || settled == 0 || u_watchdog.cycles < settled) &&
              u_watchdog.cycles < times.pushed + REFUSED_WAIT_CYCLES);
-  wait (refused_reach_high != 0);
-  times.set_low  = refused_reach_low;
-  times.set_high = refused_reach_high;
-  $display("tb_top: refused STARTs pushed by cycle %0d, TIC set between cycles %0d and %0d",
-           times.pushed, times.set_low, times.set_high);
-  $display("tb_top: every refused START active at cycle %0d, none by cycle %0d", times.all_active,
-           times.all_idle);
+  $display("tb_top: refused STARTs pushed by cycle %0d, every one active at cycle %0d, none by %0d",
+           times.pushed, times.all_active, times.all_idle);
+  if (!seen) fail($sformatf("TIC_STATUS never showed TIC %0d set", number));
+endtask
+
+// Count T of the completion of TIC `number`, from the records already
+// taken from the measurement ring
+task automatic refused_tic_count(input int number, output longint unsigned tic, output bit found);
+  int unsigned size = 1 << MEASURE_RING_LOG2;
+  int unsigned offset = time_ring_read_pointer;
+  int unsigned words[16];
+
+  found = 1'b0;
+  tic   = 0;
+  for (int k = 0; k < size / RECORD_BYTES && !found; k++) begin
+    offset = (offset + size - RECORD_BYTES) % size;
+    time_read_record(offset, words);
+    if (words[0][3:0] == KIND_TIC_DONE && int'(words[0][23:16]) == number) begin
+      tic   = {32'(words[2]), 32'(words[1])};
+      found = 1'b1;
+    end
+  end
+endtask
+
+// Cycles between which TIC `number` was set, from its count T. The TIC
+// sits at the later of its armed count and the spacing after `previous`
+// unless L had already passed 64 counts before that, in which case T is
+// ceil8(L + 64) and L lay up to 7 counts below T - 64.
+task automatic refused_set_window(input int number, input longint unsigned tic_count,
+                                  input longint unsigned previous, inout refused_times_t times,
+                                  output longint unsigned tic, output bit ok);
+  longint unsigned due = tic_count;
+  longint unsigned low;
+  longint unsigned high;
+
+  refused_tic_count(number, tic, ok);
+  if (!ok) begin
+    fail($sformatf("TIC %0d: no completion record in the measurement ring", number));
+    return;
+  end
+  if (previous != 0 && previous + REFUSED_SPACING > due) due = previous + REFUSED_SPACING;
+  $display("tb_top: TIC %0d armed at count %0d, due at %0d, set at %0d", number, tic_count, due,
+           tic);
+  if (tic < due || tic % 8 != 0) begin
+    fail($sformatf(
+         "TIC %0d set at count %0d, armed at %0d with the previous at %0d",
+         number,
+         tic,
+         tic_count,
+         previous
+         ));
+    ok = 1'b0;
+    return;
+  end
+
+  low  = (tic == due) ? tic - REFUSED_ARM_LEAD : tic - REFUSED_ARM_LEAD - 7;
+  high = tic - REFUSED_ARM_LEAD + LATEST_TRAIL;
+  if (!refused_reach.exists(low) || !refused_reach.exists(high)) begin
+    fail($sformatf("TIC %0d: counts %0d to %0d not logged in the round", number, low, high));
+    ok = 1'b0;
+    return;
+  end
+  times.set_low  = refused_reach[low];
+  times.set_high = refused_reach[high] + TIC_NOW_CYCLES;
+  $display("tb_top: TIC %0d set between cycles %0d and %0d", number, times.set_low, times.set_high);
 endtask
 
 // Status and stop records of the refused STARTs, then what each wrote for
@@ -210,8 +284,13 @@ function automatic refused_regime_e refused_regime(input refused_times_t times);
 endfunction
 
 task automatic refused_check(input refused_case_t cases[REFUSED_VICTIMS], input int number,
-                             input refused_regime_e regime, output bit ok);
+                             input longint unsigned tic_count, input longint unsigned previous,
+                             inout refused_times_t times, output refused_regime_e regime,
+                             output longint unsigned tic, output bit ok);
   int status;
+
+  regime = REFUSED_FREE;
+  tic = 0;
 
   for (int k = 0; k < REFUSED_VICTIMS; k++) begin
     int channel = REFUSED_FIRST_VICTIM + k;
@@ -233,6 +312,12 @@ task automatic refused_check(input refused_case_t cases[REFUSED_VICTIMS], input 
   if (!ok) return;
   wait_core(2 * TIME_DRAIN_CYCLES);
   time_drain_once();
+
+  refused_set_window(number, tic_count, previous, times, tic, ok);
+  refused_logging = 1'b0;
+  if (!ok) return;
+  regime = refused_regime(times);
+  $display("tb_top: TIC %0d: refused STARTs %s at the TIC", number, regime.name());
 
   foreach (cases[k]) begin
     int channel = REFUSED_FIRST_VICTIM + k;
@@ -266,6 +351,7 @@ task automatic test_time_tic_refused_start();
   refused_times_t times;
   channel_words_t words;
   longint unsigned tic_count;
+  longint unsigned tic = 0;
   int previous[$];
   int pending_rounds = 0;
   bit ok;
@@ -322,25 +408,28 @@ task automatic test_time_tic_refused_start();
   // before the armed TIC is set. The second refuses them long before its
   // TIC. From the third on, the STARTs wait behind eight blockers, whose
   // starts far into long codes take the sequencer a while, and the TIC is
-  // armed after the pushes to be set at a later moment in each round. What
-  // each round expects follows from the probed activity of the STARTs
-  // around the moment the TIC is set.
+  // armed after the pushes to be set at a later moment in each round. Each
+  // TIC is armed no closer than the spacing after the previous one, so it
+  // is set at its armed count. What each round expects follows from the
+  // probed activity of the STARTs around the moment that its count T, read
+  // back from its completion, says it was set.
   for (int round = 0; round < REFUSED_ROUNDS; round++) begin
     refused_regime_e regime;
     int blockers = REFUSED_ROUND_BLOCKERS[round];
+    longint unsigned previous_tic = tic;
 
     if (REFUSED_LEADS[round] != 0) begin
       tic_count = (latest_high() + REFUSED_TIC_LEAD) & ~longint'(7);
+      if (previous_tic != 0 && tic_count < previous_tic + REFUSED_SPACING)
+        tic_count = previous_tic + REFUSED_SPACING;
       time_tic_arm(tic_count);
     end
-    refused_round(cases, tic_count, REFUSED_LEADS[round], REFUSED_QUICK_LEADS[round], blockers,
-                  (round == 2) ? REFUSED_OTHER_COMMANDS : 0, times);
-    $display("tb_top: TIC %0d armed at count %0d", round + 1, tic_count);
-    regime = refused_regime(times);
-    if (regime == REFUSED_ACTIVE) pending_rounds++;
-    $display("tb_top: TIC %0d: refused STARTs %s at the TIC", round + 1, regime.name());
-    refused_check(cases, round + 1, regime, ok);
+    refused_round(cases, round + 1, tic_count, previous_tic, REFUSED_LEADS[round],
+                  REFUSED_QUICK_LEADS[round], blockers, (round == 2) ? REFUSED_OTHER_COMMANDS : 0,
+                  times);
+    refused_check(cases, round + 1, tic_count, previous_tic, times, regime, tic, ok);
     if (!ok) return;
+    if (regime == REFUSED_ACTIVE) pending_rounds++;
     for (int k = 0; k < blockers; k++) begin
       wait_stop(k, 40000, ok);
       if (!ok) return;
