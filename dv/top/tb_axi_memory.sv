@@ -59,6 +59,12 @@ module tb_axi_memory
 
   error_range_t error_ranges[$];
 
+  // Stalls: a channel is held not ready (aw, w, ar) or withholds new beats
+  // (b, r) until its cycle. A valid already raised stays up.
+  localparam int STALL_CHANNELS = 5;
+
+  longint unsigned stalled_until[STALL_CHANNELS] = '{default: 0};
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -121,6 +127,28 @@ module tb_axi_memory
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  function automatic int stall_index(input string channel);
+    case (channel)
+      "aw":    return 0;
+      "w":     return 1;
+      "ar":    return 2;
+      "b":     return 3;
+      "r":     return 4;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void stall(input string channel, input int unsigned cycles);
+    int index = stall_index(channel);
+
+    if (index < 0) protocol_error($sformatf("no channel named %s to stall", channel));
+    else stalled_until[index] = cycle + longint'(cycles);
+  endfunction
+
+  function automatic bit stalled(input string channel);
+    return cycle < stalled_until[stall_index(channel)];
   endfunction
 
   // Unwritten memory reads a pattern of its own address
@@ -346,9 +374,9 @@ module tb_axi_memory
     in_reset = !rst_n;
 
     // Next outputs
-    arready <= chance(ready_percent);
-    awready <= chance(ready_percent);
-    wready  <= w_data_buffer.size() < W_BUFFER_BEATS && chance(ready_percent);
+    arready <= chance(ready_percent) && !stalled("ar");
+    awready <= chance(ready_percent) && !stalled("aw");
+    wready  <= w_data_buffer.size() < W_BUFFER_BEATS && chance(ready_percent) && !stalled("w");
 
     // A response dropped at a reset edge is withdrawn even if not accepted.
     if (!bvalid_owed) bvalid <= 1'b0;
@@ -356,7 +384,7 @@ module tb_axi_memory
 
     if (!(bvalid && !bready && bvalid_owed)) begin
       pick = pick_due(1'b0);
-      if (pick >= 0 && chance(valid_percent)) begin
+      if (pick >= 0 && chance(valid_percent) && !stalled("b")) begin
         response = response_queue[pick].pop_front();
         bvalid <= 1'b1;
         bvalid_owed = 1'b1;
@@ -377,7 +405,7 @@ module tb_axi_memory
           if (read_current.resp != RESP_OKAY) error_responses++;
         end
       end
-      if (read_active && chance(valid_percent)) begin
+      if (read_active && chance(valid_percent) && !stalled("r")) begin
         rvalid <= 1'b1;
         rid <= read_current.id;
         rresp <= read_current.resp;

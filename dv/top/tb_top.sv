@@ -483,6 +483,7 @@ module tb_top;
   `include "top_notch_cw.svh"
   `include "top_notch_pair.svh"
   `include "top_notch_pulsed.svh"
+  `include "top_random_mix.svh"
 
   function automatic int unsigned total_errors();
     return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
@@ -550,6 +551,8 @@ module tb_top;
       "top_notch_sweep": test_notch_sweep();
       "top_notch_pair": test_notch_pair();
       "top_notch_pulsed": test_notch_pulsed();
+      "top_random_mix": test_random_mix(1'b0);
+      "top_random_mix_reset": test_random_mix(1'b1);
       default: begin
         if (!is_loop_test(test_name)) $fatal(1, "tb_top: no test named %s", test_name);
         run_loop_test(test_name);
