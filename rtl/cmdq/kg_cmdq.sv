@@ -108,6 +108,7 @@ module kg_cmdq
   channel_record_t               channel_rd_data;
   logic                          channel_wr_en;
   channel_record_t               channel_wr_data;
+  channel_record_t               channel_record;
 
   // Command words
   kg_ram_sp #(
@@ -365,6 +366,11 @@ module kg_cmdq
   assign channel_rd_en   = state_q == ST_PUSH_LOOKUP || state_q == ST_CHANNEL_READ;
   assign channel_rd_addr = channel_q;
 
+  // A record is written first by the START that makes its channel busy, so
+  // the record of a channel that is not busy reads as zero. The busy flag is
+  // sampled with the read, which keeps unwritten words out of every decision.
+  assign channel_record  = channel_busy_q ? channel_rd_data : '0;
+
   always_comb begin
     channel_wr_en   = 1'b0;
     channel_wr_data = list_q;
@@ -433,7 +439,7 @@ module kg_cmdq
       .request        (command.req_command),
       .used           (used),
       .band           (channel_band[channel_q]),
-      .channel_record (channel_rd_data),
+      .channel_record (channel_record),
       .channel_busy   (channel_busy_q),
       .channel_known  (channel_known_q),
       .command_q      (command_q),
@@ -458,16 +464,35 @@ module kg_cmdq
   // the walk visits, while the record sink takes a record a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= ST_IDLE;
-      operation_q     <= OP_STAGE;
-      turn_q          <= TURN_STAGE;
-      push_ready_q    <= 1'b0;
-      request_ready_q <= 1'b0;
-      stage_valid_q   <= 1'b0;
-      start_valid_q   <= 1'b0;
-      walk_end_q      <= 1'b0;
-      list_nonempty_q <= 1'b0;
-      start_ok_q      <= 1'b0;
+      state_q            <= ST_IDLE;
+      operation_q        <= OP_STAGE;
+      pop_mode_q         <= POP_ONE;
+      pop_status_q       <= STATUS_APPLIED;
+      turn_q             <= TURN_STAGE;
+      channel_q          <= '0;
+      band_q             <= '0;
+      request_q          <= STAGE_NEXT;
+      request_epoch_q    <= '0;
+      target_q           <= '0;
+      start_ok_q         <= 1'b0;
+      request_in_range_q <= 1'b0;
+      list_q             <= '0;
+      list_nonempty_q    <= 1'b0;
+      channel_busy_q     <= 1'b0;
+      channel_active_q   <= 1'b0;
+      channel_known_q    <= 1'b0;
+      walk_q             <= '0;
+      walk_end_q         <= 1'b0;
+      entry_before_q     <= 1'b0;
+      entry_at_q         <= 1'b0;
+      update_q           <= '0;
+      push_ready_q       <= 1'b0;
+      request_ready_q    <= 1'b0;
+      stage_valid_q      <= 1'b0;
+      start_valid_q      <= 1'b0;
+      start_channel_q    <= '0;
+      start_sample_q     <= '0;
+      start_epoch_q      <= '0;
     end else begin
       if (start_accepted) begin
         start_valid_q <= 1'b0;
@@ -520,7 +545,7 @@ module kg_cmdq
         end
 
         ST_PUSH_COMPARE: begin
-          list_q  <= channel_rd_data;
+          list_q  <= channel_record;
           state_q <= ST_PUSH_DECIDE;
         end
 
@@ -558,8 +583,8 @@ module kg_cmdq
         end
 
         ST_CHANNEL_LOAD: begin
-          list_q     <= channel_rd_data;
-          walk_q     <= channel_rd_data.head;
+          list_q     <= channel_record;
+          walk_q     <= channel_record.head;
           walk_end_q <= 1'b0;
           unique case (operation_q)
             OP_PRESENT: state_q <= ST_PRESENT_READ;

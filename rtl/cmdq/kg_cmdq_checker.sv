@@ -4,8 +4,11 @@
 
 module kg_cmdq_checker
   import kg_pkg::*;
+  import kg_cmdq_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 128
+    parameter  int NUM_CHANNELS       = 128,
+    localparam int STARTS_OUTSTANDING = 4,
+    localparam int RECORD_SLOTS       = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,14 +53,60 @@ module kg_cmdq_checker
     input logic                            start_fifo_ready,
     input logic                            result_ready,
     input logic                            emit_valid,
-    input logic                            emit_ready
+    input logic                            emit_ready,
+
+    // Control state, for the known-value checks
+    input logic                                               start_queued,
+    input state_e                                             state_q,
+    input operation_e                                         operation_q,
+    input pop_mode_e                                          pop_mode_q,
+    input command_status_e                                    pop_status_q,
+    input turn_e                                              turn_q,
+    input stage_request_e                                     request_q,
+    input logic            [                             1:0] band_q,
+    input logic            [                     EPOCH_W-1:0] request_epoch_q,
+    input logic            [                     EPOCH_W-1:0] target_q,
+    input logic                                               start_ok_q,
+    input logic                                               request_in_range_q,
+    input channel_record_t                                    list_q,
+    input logic                                               list_nonempty_q,
+    input logic                                               channel_busy_q,
+    input logic                                               channel_active_q,
+    input logic                                               channel_known_q,
+    input logic            [                             7:0] walk_q,
+    input logic                                               walk_end_q,
+    input logic                                               entry_before_q,
+    input logic                                               entry_at_q,
+    input logic                                               push_ready_q,
+    input logic                                               request_ready_q,
+    input logic                                               stage_valid_q,
+    input logic                                               start_valid_q,
+    input logic                                               bad_channel_q,
+    input logic                                               push_is_start_q,
+    input logic                                               push_record_q,
+    input logic                                               push_queue_q,
+    input logic                                               push_accept_q,
+    input command_status_e                                    push_status_q,
+    input logic                                               rsp_refused_q,
+    input logic            [                NUM_CHANNELS-1:0] staged_known_q,
+    input logic                                               head_staged,
+    input logic            [                             7:0] head_next,
+    input logic            [                             7:0] walk_next,
+    input logic            [      $clog2(NUM_CHANNELS+1)-1:0] start_count,
+    input logic            [$clog2(STARTS_OUTSTANDING+1)-1:0] presented_count,
+    input logic            [$clog2(STARTS_OUTSTANDING+1)-1:0] result_count,
+    input logic            [        $clog2(NUM_CHANNELS)-1:0] start_pending_channel,
+    input logic            [        $clog2(NUM_CHANNELS)-1:0] presented_channel,
+    input logic                                               result_ok,
+    input logic            [      $clog2(RECORD_SLOTS+1)-1:0] record_count,
+    input channel_record_t                                    channel_record,
+    input entry_word_t                                        entry_rdata
 );
 
   localparam int ENTRIES = CMD_QUEUE_DEPTH;
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
   localparam int ORDINAL_W = 16;
-  localparam int STARTS_OUTSTANDING = 4;
 
   typedef logic [CHANNEL_ADDR_W-1:0] channel_index_t;
 
@@ -331,6 +380,142 @@ module kg_cmdq_checker
   ));
 
   // ==========================================================================
+  // Known values
+  // ==========================================================================
+
+  // Every control register and handshake is known once reset is released.
+  // The simulator takes the else branch of an unknown condition, so without
+  // these checks an unknown in the control path passes in RTL and fails in
+  // the netlist. start_done and start_ok are not checked, because the
+  // scheduler drives them unknown after a START for a channel whose
+  // configuration words were never written.
+  a_handshakes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        command_req_valid,
+        command_req_ready,
+        command_rsp_valid,
+        command_rsp_refused,
+        stage_req_valid,
+        stage_req_ready,
+        stage_valid,
+        stage_ready,
+        start_valid,
+        start_ready,
+        start_queued,
+        records_valid,
+        records_ready
+      }
+  ));
+
+  a_push_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) command_req_valid |-> !$isunknown(
+      command_req_command
+  ));
+
+  a_request_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_req_valid |-> !$isunknown(
+      {stage_req_kind, stage_req_channel, stage_req_epoch}
+  ));
+
+  a_stage_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> !$isunknown(
+      {stage_channel, stage_update}
+  ));
+
+  a_start_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !$isunknown(
+      {start_channel, start_sample, start_epoch}
+  ));
+
+  a_record_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) records_valid |-> !$isunknown(records_data));
+
+  a_sequencer_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        state_q,
+        operation_q,
+        pop_mode_q,
+        pop_status_q,
+        turn_q,
+        channel_q,
+        request_q,
+        band_q,
+        request_epoch_q,
+        target_q,
+        start_ok_q,
+        request_in_range_q,
+        list_q,
+        list_nonempty_q,
+        channel_busy_q,
+        channel_active_q,
+        channel_known_q,
+        walk_q,
+        walk_end_q,
+        entry_before_q,
+        entry_at_q,
+        stage_update
+      }
+  ));
+
+  a_ports_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {push_ready_q, request_ready_q, stage_valid_q, start_valid_q, start_channel}
+  ));
+
+  a_push_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        bad_channel_q,
+        push_is_start_q,
+        push_record_q,
+        push_queue_q,
+        push_accept_q,
+        push_status_q,
+        rsp_refused_q
+      }
+  ));
+
+  a_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {busy_q, active_q, staged_known_q, nonempty_q, flag_write_q}
+  ));
+
+  a_links_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {free_head, level, head_staged, head_next, walk_next, entry_take, entry_release}
+  ));
+
+  a_queues_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        start_count,
+        presented_count,
+        result_count,
+        start_pending_channel,
+        presented_channel,
+        result_ok,
+        record_count,
+        emit_valid
+      }
+  ));
+
+  // RAM words are read only after they were written
+  a_channel_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_PUSH_COMPARE || state_q == ST_CHANNEL_LOAD |-> !$isunknown(
+      channel_record
+  ));
+
+  a_entry_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_WALK_COMPARE || state_q == ST_POP_EMIT || state_q == ST_PRESENT_LOAD
+      |-> !$isunknown(
+      entry_rdata
+  ));
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
@@ -340,11 +525,21 @@ module kg_cmdq_checker
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) level == 9'(ENTRIES));
 
+  // The retire answer follows its last release by several cycles, so the
+  // releases of the open request are remembered.
+  logic retire_released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || request_accept) begin
+      retire_released_q <= 1'b0;
+    end else if (request_open && open_kind == STAGE_RETIRE && entry_release) begin
+      retire_released_q <= 1'b1;
+    end
+  end
+
   c_retire_with_entries :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stage_accept && open_kind == STAGE_RETIRE && $past(
-      entry_release
-  ));
+      stage_accept && open_kind == STAGE_RETIRE && retire_released_q);
 
   c_record_stall :
   cover property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ready);

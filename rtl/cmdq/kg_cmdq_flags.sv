@@ -26,16 +26,15 @@ module kg_cmdq_flags
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_q <= 1'b0;
+      write_q   <= 1'b0;
+      update_q  <= '0;
+      channel_q <= '0;
     end else begin
       write_q <= write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write) begin
-      update_q  <= update;
-      channel_q <= channel;
+      if (write) begin
+        update_q  <= update;
+        channel_q <= channel;
+      end
     end
   end
 

@@ -70,13 +70,17 @@ module kg_cmdq_links #(
     end
   end
 
-  // Staged marks need no reset: a mark is cleared when its entry is taken
+  // Staged marks
   always_ff @(posedge clk) begin
-    if (take) begin
-      staged_q[free_head_q] <= 1'b0;
-    end
-    if (mark) begin
-      staged_q[mark_index] <= 1'b1;
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      if (take) begin
+        staged_q[free_head_q] <= 1'b0;
+      end
+      if (mark) begin
+        staged_q[mark_index] <= 1'b1;
+      end
     end
   end
 

@@ -59,37 +59,56 @@ module kg_cmdq_push
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rst_n && accept) begin
-      command_q <= '{
-          payload_high: request.payload_high,
-          payload_low: request.payload_low,
-          epoch: request.epoch,
-          tag: request.tag,
-          argument: request.argument,
-          opcode: request.opcode
-      };
-      command_channel_q <= request.channel;
-    end
+    if (!rst_n) begin
+      command_q          <= '0;
+      command_channel_q  <= '0;
+      full_q             <= 1'b0;
+      bad_channel_q      <= 1'b0;
+      push_is_start_q    <= 1'b0;
+      bad_field_q        <= 1'b0;
+      below_last_q       <= 1'b0;
+      not_after_staged_q <= 1'b0;
+      push_record_q      <= 1'b0;
+      push_queue_q       <= 1'b0;
+      push_accept_q      <= 1'b0;
+      push_status_q      <= STATUS_APPLIED;
+    end else begin
+      if (accept) begin
+        command_q <= '{
+            payload_high: request.payload_high,
+            payload_low: request.payload_low,
+            epoch: request.epoch,
+            tag: request.tag,
+            argument: request.argument,
+            opcode: request.opcode
+        };
+        command_channel_q <= request.channel;
+      end
 
-    if (rst_n && lookup) begin
-      full_q <= used == FULL_LEVEL;
-      bad_channel_q <= {1'b0, command_channel_q} >= CHANNEL_LIMIT;
-      push_is_start_q <= command_q.opcode == CMD_START;
-      bad_field_q <= field_error(
-          command_q.opcode, command_q.argument, command_q.payload_high, command_q.payload_low, band
-      );
-    end
+      if (lookup) begin
+        full_q <= used == FULL_LEVEL;
+        bad_channel_q <= {1'b0, command_channel_q} >= CHANNEL_LIMIT;
+        push_is_start_q <= command_q.opcode == CMD_START;
+        bad_field_q <= field_error(
+            command_q.opcode,
+            command_q.argument,
+            command_q.payload_high,
+            command_q.payload_low,
+            band
+        );
+      end
 
-    if (rst_n && compare) begin
-      below_last_q       <= command_q.epoch < channel_record.last_epoch;
-      not_after_staged_q <= command_q.epoch <= channel_record.staged_epoch;
-    end
+      if (compare) begin
+        below_last_q       <= command_q.epoch < channel_record.last_epoch;
+        not_after_staged_q <= command_q.epoch <= channel_record.staged_epoch;
+      end
 
-    if (rst_n && decide) begin
-      push_record_q <= outcome_record;
-      push_queue_q  <= outcome_queue;
-      push_accept_q <= outcome_accept;
-      push_status_q <= outcome_status;
+      if (decide) begin
+        push_record_q <= outcome_record;
+        push_queue_q  <= outcome_queue;
+        push_accept_q <= outcome_accept;
+        push_status_q <= outcome_status;
+      end
     end
   end
 

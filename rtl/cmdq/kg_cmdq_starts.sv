@@ -34,11 +34,16 @@ module kg_cmdq_starts #(
   // the reset, which reaches the whole block late. The start and result FIFOs
   // cannot fill by construction, so their full flags are left to the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic pending_valid;
-  logic presented_valid;
-  logic presented_ready;
-  logic result_valid;
+  logic                            pending_valid;
+  logic                            presented_valid;
+  logic                            presented_ready;
+  logic                            result_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read words, zero while their FIFO is empty because the storage is not reset
+  logic [$clog2(NUM_CHANNELS)-1:0] pending_word;
+  logic [$clog2(NUM_CHANNELS)-1:0] presented_word;
+  logic                            result_word;
 
   // A channel holds at most one START, so this FIFO never fills
   kg_fifo #(
@@ -52,7 +57,7 @@ module kg_cmdq_starts #(
       .wr_data (push_channel),
       .rd_valid(pending_valid),
       .rd_ready(pop),
-      .rd_data (pending_channel),
+      .rd_data (pending_word),
       .count   (pending_count)
   );
 
@@ -67,7 +72,7 @@ module kg_cmdq_starts #(
       .wr_data (present_channel),
       .rd_valid(presented_valid),
       .rd_ready(result_pop),
-      .rd_data (presented_channel),
+      .rd_data (presented_word),
       .count   (presented_count)
   );
 
@@ -82,8 +87,12 @@ module kg_cmdq_starts #(
       .wr_data (done_ok),
       .rd_valid(result_valid),
       .rd_ready(result_pop),
-      .rd_data (result_ok),
+      .rd_data (result_word),
       .count   (result_count)
   );
+
+  assign pending_channel   = (pending_count != '0) ? pending_word : '0;
+  assign presented_channel = (presented_count != '0) ? presented_word : '0;
+  assign result_ok         = (result_count != '0) && result_word;
 
 endmodule

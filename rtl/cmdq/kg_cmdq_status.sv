@@ -30,6 +30,7 @@ module kg_cmdq_status
 );
 
   status_record_t emit_record;
+  status_record_t fifo_record;
   status_record_t out_record;
 
   // Record source
@@ -83,9 +84,12 @@ module kg_cmdq_status
       .wr_data (emit_record),
       .rd_valid(records.valid),
       .rd_ready(records.ready),
-      .rd_data (out_record),
+      .rd_data (fifo_record),
       .count   (count)
   );
+
+  // The storage is not reset, so an empty FIFO reads as zero
+  assign out_record = (count != '0) ? fifo_record : '0;
 
   command_record_t status_record;
 
