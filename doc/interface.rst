@@ -674,6 +674,9 @@ A core reset drops every channel without records.
 
 The configuration words of a channel are written while it is idle. A write
 to the window of an active channel returns SLVERR and changes nothing. The
+words are not reset, and a START reads every one of them, so firmware must
+write the whole window of a channel after a core reset before its first
+START. The
 words are listed in the following table (word index within the channel
 window). Reserved bits read as zero and must be written as zero.
 
