@@ -67,3 +67,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_filter.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_cn0.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop_mode.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop.sv" -match "*'job_record'*"
+
+// The loop decodes only the header and sums of a dump record and the status
+// and opcode of a command record, read through their structs. The other
+// fields travel on in the stored record.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop.sv" -match "*Bits of signal are not used: 'in_dump'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/kg_loop.sv" -match "*Bits of signal are not used: 'in_command'*"
