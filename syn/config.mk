@@ -11,7 +11,7 @@ export PLATFORM         = asap7
 
 # The layout starts from the synthesized netlist, not from the RTL.
 export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
-export SDC_FILE       = $(SYN_DIR)/constraints.sdc
+export SDC_FILE       = $(SYN_DIR)/unit.sdc
 
 # ============================================================================
 # Corners
@@ -39,11 +39,28 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION = 40
+# The core stands 10 um inside the die. Macros that the placer had put at
+# the edge of a 2 um margin left too few tracks for the pins there.
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+export CORE_MARGIN       = 10
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# The register block sends the settings of every unit out on 11,085 port
+# bits, more than the edge of a 40% core holds at every second track. Its
+# pins take every track, on a core at 20%. A core sized for the pins at
+# every second track (7%) gave a clock tree so long that hold failed.
+ifeq ($(DESIGN_NAME),kg_regs)
+export CORE_UTILIZATION  = 20
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
 
 # Macro pins are centred between the tracks above them after placement.
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pins.tcl
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
