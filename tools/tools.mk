@@ -19,6 +19,14 @@ SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
 SIM_STATUS       := --status {status} --status-ended
 SIM_BUILD_ERROR  := refused
 
+# Netlist runs read the platform's cell models without their specify blocks,
+# so cells have no delay. No two-state option is given, so registers start
+# at x.
+SIM_DEFINE       := +define+
+SIM_GATE_FLAGS   := -nospecify
+SIM_CELL_DIR      = $(ASAP7_DIR)/verilog/stdcell
+SIM_CELL_MODELS   = $(sort $(wildcard $(SIM_CELL_DIR)/*RVT*.v)) $(SIM_CELL_DIR)/empty.v
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
@@ -67,24 +75,34 @@ SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' SYNTH_PARAMS='$(3)' \
 # layout buffering, the other line that of the netlist as written.
 SYNTH_SLACK = grep -E 'worst slack|FLOW-040' $(1)/synth.log
 
+# Cell count of a synthesis log, and a test for constraint lines that
+# synthesis could not apply (SDC-002)
+SYNTH_CELLS       = sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' $(1)/synth.log
+SYNTH_SDC_REFUSED = grep -q 'SDC-002' $(1)/synth.log
+
 # ============================================================================
 # Place and route
 # ============================================================================
 
 PNR_EXE    = $(or $(shell command -v laypnr),$(error laypnr is not on PATH))
-PNR_CORES := $(shell nproc)
+PNR_CORES ?= $(shell nproc)
+
+# The virtual clock of the port delays follows the arrival of the unit's
+# own clock tree at its registers. PNR_ALIGN_VIRTUAL_CLOCKS=1 in the
+# environment was not taken up, so a hook sets it before the tree is built.
+PNR_HOOKS = PRE_CTS_TCL=$(abspath tools/pnr_ports.tcl)
 
 # $(call PNR,config,work folder,netlist)
 PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(PNR_EXE) \
-	SYNTH_NETLIST_FILES=$(abspath $(3)) NUM_CORES=$(PNR_CORES)
+	SYNTH_NETLIST_FILES=$(abspath $(3)) NUM_CORES=$(PNR_CORES) $(PNR_HOOKS)
 
 # ============================================================================
 # Equivalence
 # ============================================================================
 
-EQ_BUDGET_S     := 7200
-EQ_BUDGET_GB    := 12
+EQ_BUDGET_S     := 1800
+EQ_BUDGET_GB    := 6
 EQ_RESET_CYCLES := 4
 
 # $(call EQ_JOB,job file,top,reference,netlist,hints,clocks)
