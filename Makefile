@@ -66,7 +66,7 @@ check_lists = for list in $(1); do \
 top_present = [ -f $(TOP_SOURCE) ]
 top_absent_note = echo "$(TOP_SOURCE) is not present: $(1) of $(TOP) not run"
 
-.PHONY: all lint test elab synth synth-unit model pnr mutants clean
+.PHONY: all lint test elab synth synth-unit model pnr pnr-unit mutants clean
 all: lint test elab
 
 # ============================================================================
@@ -157,12 +157,6 @@ $(ELAB_UNIT_JOBS): elab-unit-%:
 # ============================================================================
 
 SYNTH_DIR := $(BUILD)/synth
-PNR_DIR   := $(BUILD)/pnr
-PNR_TOP   ?= $(TOP)
-PNR_LIST  ?= $(TOP_LIST)
-PNR_BUILD ?= layout
-PNR_FINAL  = results/asap7/$(PNR_TOP)/base/6_final.v
-PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base
 
 synth:
 	@$(call check_lists,$(TOP_LIST))
@@ -201,31 +195,178 @@ model:
 	@python3 dv/model/check_model.py --build $(BUILD)/model
 	@python3 dv/model/check_channel.py --build $(BUILD)/model
 
+# ----------------------------------------------------------------------------
+# Layout, unit by unit
+# ----------------------------------------------------------------------------
+
+# Every unit of the layout build is synthesized alone against the unit
+# constraints, laid out from the one layout configuration and compared with
+# its RTL. Fields: module, file lists, parameters (- for none) and reset
+# ports, words joined by commas. The top's own glue is not laid out.
+PNR_DIR      := $(BUILD)/pnr
+PNR_BUILD    := layout
+PNR_CHANNELS := $(call build_field,$(PNR_BUILD),2)
+PNR_ENGINES  := $(call build_field,$(PNR_BUILD),3)
+PNR_LANES    := $(call build_field,$(PNR_BUILD),4)
+PNR_POINTS   := $(call build_field,$(PNR_BUILD),5)
+PNR_CLIENTS  := $(shell echo $$(( $(PNR_ENGINES) + 1 )))
+
+PNR_UNITS := \
+	kg_ingest:rtl/ingest/ingest.f:-:core_rst_n,adc_rst_n \
+	kg_dfe:rtl/dfe/dfe.f:-:rst_n \
+	kg_mitig:rtl/mitig/mitig.f:-:rst_n \
+	kg_ring:rtl/ring/ring.f:NUM_ENGINES=$(PNR_ENGINES):rst_n \
+	kg_regs:rtl/regs/regs.f:NUM_CHANNELS=$(PNR_CHANNELS),NUM_ENGINES=$(PNR_ENGINES),NUM_LANES=$(PNR_LANES),FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_dma:rtl/dma/dma.f:-:rst_n \
+	kg_cmdq:rtl/cmdq/cmdq.f:NUM_CHANNELS=$(PNR_CHANNELS):rst_n \
+	kg_sched:rtl/sched/sched.f:NUM_CHANNELS=$(PNR_CHANNELS),NUM_ENGINES=$(PNR_ENGINES):rst_n \
+	kg_loop:rtl/loop/loop.f:NUM_CHANNELS=$(PNR_CHANNELS):rst_n \
+	kg_codemem:rtl/codemem/codemem.f:NUM_CLIENTS=$(PNR_CLIENTS):rst_n \
+	kg_corr:rtl/replica/replica.f,rtl/corr/corr.f:NUM_LANES=$(PNR_LANES),ENGINE_INDEX=0:rst_n \
+	kg_acq:rtl/dfe/dfe.f,rtl/acq/acq.f:FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_time:rtl/time/time.f:NUM_CHANNELS=$(PNR_CHANNELS):core_rst_n,adc_rst_n
+
+pnr_entry   = $(filter $(1):%,$(PNR_UNITS))
+pnr_field   = $(subst $(comma),$(space),$(word $(2),$(subst :, ,$(call pnr_entry,$(1)))))
+pnr_params  = $(filter-out -,$(call pnr_field,$(1),3))
+pnr_clocks  = $(if $(filter adc_rst_n,$(call pnr_field,$(1),4)),core_clk adc_clk,clk)
+PNR_MODULES := $(foreach entry,$(PNR_UNITS),$(word 1,$(subst :, ,$(entry))))
+
+# A subset, for example make pnr PNR_ONLY='kg_dfe kg_loop'
+PNR_ONLY     ?=
+PNR_SELECTED  = $(or $(PNR_ONLY),$(PNR_MODULES))
+
+PNR_UNIT     ?=
+PNR_UNIT_DIR  = $(PNR_DIR)/$(PNR_UNIT)
+PNR_RESULTS   = results/asap7/$(PNR_UNIT)/base
+PNR_REPORTS   = $(PNR_UNIT_DIR)/reports/asap7/$(PNR_UNIT)/base
+pnr_fail      = { echo "$(PNR_UNIT) FAILED, $(1)" | tee $(PNR_UNIT_DIR)/summary.txt; exit 1; }
+
 pnr:
-	@$(call check_lists,$(PNR_LIST))
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
-	@echo "synthesis of $(PNR_TOP) build $(PNR_BUILD) into $(PNR_DIR)/synth"
-	@$(call SYNTH_CMD,$(PNR_TOP),$(PNR_LIST),$(if $(filter $(TOP),$(PNR_TOP)),$(call build_params,$(PNR_BUILD))),$(PNR_DIR)/synth,$(CONSTRAINTS)) \
-		|| { tail -40 $(PNR_DIR)/synth/synth.log; exit 1; }
-	@$(call SYNTH_SLACK,$(PNR_DIR)/synth)
-	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
-	@DESIGN_NAME=$(PNR_TOP) $(call PNR,$(LAYOUT_CONFIG),$(PNR_DIR),$(PNR_DIR)/synth/$(PNR_TOP).v) \
-		> $(PNR_DIR)/layout.log 2>&1 || { tail -40 $(PNR_DIR)/layout.log; exit 1; }
-	@grep -E '^(tns|wns|worst slack|(setup|hold|max [a-z]+) violation count)' $(PNR_REPORT)/6_finish.rpt
-	@echo "router DRC violations: $$(grep -c 'violation type' $(PNR_REPORT)/5_route_drc.rpt || true)"
-	@echo "equivalence of the routed netlist against the RTL"
-	@$(call EQ_JOB,$(PNR_DIR)/equivalence.yaml,$(PNR_TOP),synth/reference.v,$(PNR_FINAL),synth/stages,$(CLOCKS))
-	@($(call EQ_CMD,$(PNR_DIR),equivalence.yaml)) > $(PNR_DIR)/equivalence.log 2>&1 \
-		|| { tail -5 $(PNR_DIR)/equivalence.log; exit 1; }
-	@tail -1 $(PNR_DIR)/equivalence.log
-	@setup=$$(sed -n 's/^setup violation count //p' $(PNR_REPORT)/6_finish.rpt); \
-	hold=$$(sed -n 's/^hold violation count //p' $(PNR_REPORT)/6_finish.rpt); \
-	drc=$$(grep -c 'violation type' $(PNR_REPORT)/5_route_drc.rpt || true); \
-	if [ -z "$$setup" ] || [ -z "$$hold" ]; then \
-		echo "pnr: FAILED, no violation counts in 6_finish.rpt"; exit 1; fi; \
-	if [ "$$setup" != 0 ] || [ "$$hold" != 0 ] || [ "$$drc" != 0 ]; then \
-		echo "pnr: FAILED, $$setup setup, $$hold hold and $$drc DRC violations"; exit 1; fi; \
-	echo "pnr: routed with no setup, hold or DRC violation, and equivalent"
+	@failed=""; \
+	for unit in $(PNR_SELECTED); do \
+		$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	echo "pnr: cells, setup and hold slack (ps) at the slow and fast corner, DRC, equivalence, time"; \
+	for unit in $(PNR_SELECTED); do \
+		cat $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || echo "$$unit FAILED, no summary"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: every unit routed with no DRC, setup or hold violation, and equivalent to its RTL"
+
+pnr-unit: RESET_PORTS = $(call pnr_field,$(PNR_UNIT),4)
+pnr-unit:
+	@if [ -z "$(PNR_UNIT)" ] || [ -z "$(call pnr_entry,$(PNR_UNIT))" ]; then \
+		echo "pnr-unit: PNR_UNIT must be one of $(PNR_MODULES)"; exit 1; fi
+	@$(call check_lists,$(COMMON_LIST) $(call pnr_field,$(PNR_UNIT),2))
+	@rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)/synth
+	@date +%s > $(PNR_UNIT_DIR)/start
+	@printf -- '-f %s\n' $(COMMON_LIST) $(call pnr_field,$(PNR_UNIT),2) > $(PNR_UNIT_DIR)/synth/unit.f
+	@echo "$(PNR_UNIT): synthesis with $(or $(call pnr_params,$(PNR_UNIT)),default parameters)"
+	@$(call SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/synth/unit.f,$(call pnr_params,$(PNR_UNIT)),$(PNR_UNIT_DIR)/synth,$(UNIT_SDC)) \
+		|| $(call pnr_fail,synthesis stopped)
+	@if $(call SYNTH_SDC_REFUSED,$(PNR_UNIT_DIR)/synth); then $(call pnr_fail,constraint lines not applied); fi
+	@echo "$(PNR_UNIT): layout"
+	@DESIGN_NAME=$(PNR_UNIT) $(call PNR,$(LAYOUT_CONFIG),$(PNR_UNIT_DIR),$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v) \
+		> $(PNR_UNIT_DIR)/layout.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/layout.log; $(call pnr_fail,layout stopped); }
+	@echo "$(PNR_UNIT): equivalence of the routed netlist and the RTL"
+	@$(call EQ_JOB,$(PNR_UNIT_DIR)/equivalence.yaml,$(PNR_UNIT),synth/reference.v,$(PNR_RESULTS)/6_final.v,synth/stages,$(call pnr_clocks,$(PNR_UNIT)))
+	@($(call EQ_CMD,$(PNR_UNIT_DIR),equivalence.yaml)) > $(PNR_UNIT_DIR)/equivalence.log 2>&1; \
+	echo $$? > $(PNR_UNIT_DIR)/equivalence.status
+	@slack() { awk -v corner=$$1 -v check=$$2 '$$1 == corner && $$2 == check { print $$3 }' \
+		$(PNR_REPORTS)/6_corner_slack.rpt 2>/dev/null; }; \
+	cells=$$($(call SYNTH_CELLS,$(PNR_UNIT_DIR)/synth)); \
+	setup_slow=$$(slack WC setup); setup_fast=$$(slack BC setup); \
+	hold_slow=$$(slack WC hold); hold_fast=$$(slack BC hold); \
+	drc=$$(sed -n 's/.*"detailedroute__route__drc_errors\(_not_counted\)\{0,1\}": *\([0-9]*\).*/\2/p' \
+		$(PNR_UNIT_DIR)/logs/asap7/$(PNR_UNIT)/base/5_2_route.json 2>/dev/null | awk '{ sum += $$1 } END { if (NR == 2) print sum }'); \
+	equivalence=$$(cat $(PNR_UNIT_DIR)/equivalence.status); \
+	seconds=$$(( $$(date +%s) - $$(cat $(PNR_UNIT_DIR)/start) )); \
+	verdict=PASS; \
+	for value in "$$cells" "$$setup_slow" "$$setup_fast" "$$hold_slow" "$$hold_fast" "$$drc"; do \
+		case "$$value" in ""|-*) verdict=FAILED ;; esac; \
+	done; \
+	if [ "$$drc" != 0 ] || [ "$$equivalence" != 0 ]; then verdict=FAILED; fi; \
+	if [ "$$equivalence" = 0 ]; then equivalence=equivalent; else equivalence="not proved (exit $$equivalence)"; fi; \
+	printf '%-11s %7s cells  setup %8s %8s  hold %8s %8s  DRC %4s  %-22s %5s s  %s\n' \
+		$(PNR_UNIT) "$$cells" "$${setup_slow:--}" "$${setup_fast:--}" "$${hold_slow:--}" "$${hold_fast:--}" \
+		"$${drc:--}" "$$equivalence" "$$seconds" "$$verdict" | tee $(PNR_UNIT_DIR)/summary.txt; \
+	[ "$$verdict" = PASS ]
+
+# ----------------------------------------------------------------------------
+# Gate-level runs
+# ----------------------------------------------------------------------------
+
+# The layout build is synthesized, and the simulator then runs one top-level
+# test and a reset from unknown values on the netlist. gates-sim reruns the
+# simulations on the netlist of the last make gates, including a reset with
+# three command pushes after it.
+GATES_BUILD      := layout
+GATES_DIR        := $(BUILD)/gates
+GATES_LIST       := dv/top/tb_gates.f
+GATES_RESET_LIST := dv/top/tb_gates_reset.f
+GATES_TEST       := top_register_map
+GATES_SEED       := 1
+GATES_TIMEOUT    := 3600
+GATES_NETLIST     = $(GATES_DIR)/$(TOP)_netlist.v
+GATES_PARAMS      = $(call build_params,$(GATES_BUILD))
+GATES_SIM         = timeout $(GATES_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) \
+	$(SIM_FILELIST) $(1) $(SIM_CELL_MODELS) $(GATES_NETLIST) \
+	$(addprefix $(SIM_PARAM),$(GATES_PARAMS)) $(addprefix $(SIM_DEFINE)GATES_,$(GATES_PARAMS))
+
+.PHONY: gates gates-sim
+gates:
+	@$(call check_lists,$(TOP_LIST) $(GATES_LIST) $(GATES_RESET_LIST))
+	@rm -rf $(GATES_DIR) && mkdir -p $(GATES_DIR)/synth
+	@echo "synthesis of $(TOP) build $(GATES_BUILD) into $(GATES_DIR)/synth"
+	@start=$$SECONDS; \
+	$(call SYNTH_CMD,$(TOP),$(TOP_LIST),$(GATES_PARAMS),$(GATES_DIR)/synth,$(CONSTRAINTS)) \
+		|| { tail -40 $(GATES_DIR)/synth/synth.log; echo "gates: FAILED in synthesis"; exit 1; }; \
+	echo "synthesis took $$((SECONDS - start)) s"
+	@$(call SYNTH_SLACK,$(GATES_DIR)/synth)
+	@$(MAKE) --no-print-directory gates-sim
+
+# The netlist module is renamed, because the testbench's own kg_top in
+# tb_gates_top.sv carries the parameters and stands in front of it.
+gates-sim:
+	@$(call check_lists,$(GATES_LIST) $(GATES_RESET_LIST))
+	@for file in $(GATES_DIR)/synth/$(TOP).v $(SIM_CELL_MODELS); do \
+		if [ ! -f "$$file" ]; then echo "gates: $$file is missing"; exit 1; fi; done
+	@sed -E 's/^module $(TOP)([ (]|$$)/module $(TOP)_netlist\1/' $(GATES_DIR)/synth/$(TOP).v > $(GATES_NETLIST)
+	@if [ "$$(grep -cE '^module $(TOP)_netlist([ (]|$$)' $(GATES_NETLIST))" != 1 ]; then \
+		echo "gates: no module $(TOP) in $(GATES_DIR)/synth/$(TOP).v"; exit 1; fi
+	@row=$$(awk -F'\t' '$$1 == "$(GATES_TEST)"' dv/top/tests.tsv); \
+	field() { cut -f$$1 <<<"$$row"; }; \
+	if [ -z "$$row" ] || [ "$$(field 2)" != dv/top/tb.f ] || [ "$$(field 3)" != tb_top ] || \
+		[ "$$(field 5)" != pass ] || [ -n "$$(field 7)" ] || [[ " $$(field 6)" == *" param:"* ]]; then \
+		echo "gates: $(GATES_TEST) is not a passing tb_top row without parameters or flags in dv/top/tests.tsv"; \
+		exit 1; fi; \
+	log=$(GATES_DIR)/$(GATES_TEST).log; \
+	echo "simulator: $(GATES_TEST), seed $$(field 4), on the netlist"; \
+	start=$$SECONDS; \
+	$(call GATES_SIM,$(GATES_LIST)) $(SIM_TOP) tb_top $(SIM_SEED) $$(field 4) $$(field 6) > $$log 2>&1 \
+		|| { tail -20 $$log; echo "gates: FAILED, $(GATES_TEST) on the netlist"; exit 1; }; \
+	grep -q "^tb_top: $(GATES_TEST) PASSED" $$log \
+		|| { tail -20 $$log; echo "gates: FAILED, no pass line in $$log"; exit 1; }; \
+	echo "$(GATES_TEST) passed in $$((SECONDS - start)) s"
+	@log=$(GATES_DIR)/reset.log; \
+	echo "simulator: reset from unknown values, seed $(GATES_SEED), on the netlist"; \
+	start=$$SECONDS; \
+	$(call GATES_SIM,$(GATES_RESET_LIST)) $(SIM_TOP) tb_gates_reset $(SIM_SEED) $(GATES_SEED) > $$log 2>&1 \
+		|| { tail -30 $$log; echo "gates: FAILED, reset from unknown values"; exit 1; }; \
+	grep -q '^tb_gates_reset: PASSED' $$log \
+		|| { tail -20 $$log; echo "gates: FAILED, no pass line in $$log"; exit 1; }; \
+	grep '^tb_gates_reset: ' $$log; \
+	echo "reset check passed in $$((SECONDS - start)) s"
+	@log=$(GATES_DIR)/commands.log; \
+	echo "simulator: reset from unknown values and three command pushes, on the netlist"; \
+	start=$$SECONDS; \
+	$(call GATES_SIM,$(GATES_RESET_LIST)) $(SIM_TOP) tb_gates_reset $(SIM_SEED) $(GATES_SEED) +commands \
+		> $$log 2>&1 || { tail -30 $$log; echo "gates: FAILED, command pushes after reset"; exit 1; }; \
+	grep -q '^tb_gates_reset: PASSED' $$log \
+		|| { tail -20 $$log; echo "gates: FAILED, no pass line in $$log"; exit 1; }; \
+	echo "command pushes passed in $$((SECONDS - start)) s"
+	@echo "gates: passed"
 
 # ============================================================================
 # Mutants
@@ -243,11 +384,14 @@ COVERAGE_TARGET     := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_PLAN       := doc/verification.rst
 COVERAGE_TIMEOUT    := 3600
-# The models are compiled without optimization. At -O1 the unit rows ran
-# about seven times faster, but one file of the acquisition testbench's model
-# took over 14 minutes of processor time to compile.
+# The models are compiled at -O1, where the rows ran about seven times
+# faster than at -O0. The tops in COVERAGE_UNOPTIMIZED_TOPS are compiled at
+# -O0, because the file of the testbench's processes compiled for over half
+# an hour at -O1 on a loaded machine.
 COVERAGE_FLAGS      := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 dv/coverage.vlt
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 dv/coverage.vlt
+COVERAGE_UNOPTIMIZED_TOPS  := tb_acq
+COVERAGE_UNOPTIMIZED_FLAGS := -MAKEFLAGS OPT_FAST=-O0
 # Bound checkers and cover points that every coverage model compiles
 COVERAGE_EXTRA_LISTS := dv/checkers/checkers.f dv/cover/cover.f
 # The subset that fits CI. Each parameter set is a model of its own, about
@@ -256,13 +400,15 @@ COVERAGE_EXTRA_LISTS := dv/checkers/checkers.f dv/cover/cover.f
 # functions as functions of their own, because inlined into one process
 # it becomes one function too large to compile. It runs the rows below,
 # the shortest in the simulator that reach the top and the ring, because
-# its model ran two to ten times slower than the simulator. It is built at
-# -O1, which cost half as much again to build and ran six times faster.
+# its model ran two to ten times slower than the simulator.
 COVERAGE_ONE_BUILD   := all
-COVERAGE_SKIP_TOPS   :=
+# Tops that run every parameter set, because the default one cannot reach a
+# cover point (BAD_CHANNEL needs fewer than 128 channels)
+COVERAGE_ALL_BUILDS  := tb_cmdq
+# The model's own testbench holds no RTL
+COVERAGE_SKIP_TOPS   := tb_acq_model
 COVERAGE_SPLIT_TOPS  := tb_top
-COVERAGE_SPLIT_FLAGS := -fno-inline-funcs -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000 \
-	-MAKEFLAGS OPT_FAST=-O1
+COVERAGE_SPLIT_FLAGS := -fno-inline-funcs -Wno-IMPURE --output-split 20000 --output-split-cfuncs 2000
 COVERAGE_TOP_ROWS    := ^top_(register_map|sample_stats|resets|clock_stop|interrupts|load|time_pps|time_event|acq_raw_capture|acq_errors|channel_queue_retire)$$
 
 .PHONY: coverage
@@ -270,9 +416,12 @@ coverage:
 	@COVERAGE_DIR=$(COVERAGE_DIR) COVERAGE_TARGET=$(COVERAGE_TARGET) \
 	COVERAGE_EXCLUSIONS=$(COVERAGE_EXCLUSIONS) COVERAGE_PLAN=$(COVERAGE_PLAN) \
 	COVERAGE_FLAGS='$(COVERAGE_FLAGS)' COVERAGE_EXTRA_LISTS='$(COVERAGE_EXTRA_LISTS)' \
-	COVERAGE_ONE_BUILD='$(COVERAGE_ONE_BUILD)' COVERAGE_SKIP_TOPS='$(COVERAGE_SKIP_TOPS)' \
+	COVERAGE_ONE_BUILD='$(COVERAGE_ONE_BUILD)' COVERAGE_ALL_BUILDS='$(COVERAGE_ALL_BUILDS)' \
+	COVERAGE_SKIP_TOPS='$(COVERAGE_SKIP_TOPS)' \
 	COVERAGE_SPLIT_TOPS='$(COVERAGE_SPLIT_TOPS)' COVERAGE_SPLIT_FLAGS='$(COVERAGE_SPLIT_FLAGS)' \
 	COVERAGE_TOP_ROWS='$(COVERAGE_TOP_ROWS)' \
+	COVERAGE_UNOPTIMIZED_TOPS='$(COVERAGE_UNOPTIMIZED_TOPS)' \
+	COVERAGE_UNOPTIMIZED_FLAGS='$(COVERAGE_UNOPTIMIZED_FLAGS)' \
 	COVERAGE_BUILD_TIMEOUT=$(COVERAGE_TIMEOUT) \
 	COVERAGE_JOBS=$(NPROC) dv/coverage.sh
 
@@ -282,11 +431,13 @@ coverage:
 
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT := 1800
+# Proof files whose tasks start first, the longest
+FORMAL_FIRST   := kg_loop
 
 .PHONY: formal
 formal:
 	@FORMAL_DIR=$(FORMAL_DIR) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(NPROC) \
-	formal/run_proofs.sh
+	FORMAL_FIRST='$(FORMAL_FIRST)' formal/run_proofs.sh
 
 clean:
 	rm -rf $(BUILD)

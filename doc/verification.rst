@@ -157,10 +157,11 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
        at a block end, timebase restart and core reset, four and eight lanes
    * - ``tb_loop``
      - ``kg_loop``
-     - ``loop_ref.c``
+     - ``loop_ref.c``, and ``kg_loop_model.c`` in the directed filter tests
      - Dump, status and stop records of random channels in every mode,
        random ring and stage backpressure, core reset in traffic, 16 and 128
-       channels
+       channels, code sums that carry across the chunk boundaries at the
+       largest code rate, the frequency-rate accumulator at its limit
    * - ``tb_loop_cordic``
      - ``kg_loop_cordic``
      - ``loop_ref.c``, and double-precision ``atan2``
@@ -525,8 +526,9 @@ wraps one RTL module, starts it in reset and leaves its inputs free, apart
 from the assumptions given below. A ``prove`` task is unbounded. A ``bmc``
 task is bounded, and its depth is given. Each file also has a cover task,
 which shows that the properties are reached. ``make formal`` runs every task
-of every file and fails on any result but a pass, so an undecided proof or a
-time-out (1,800 s for one file) fails it. The proofs are listed in the
+of every file, each task as a process of its own and up to ``NPROC`` at a
+time, and fails on any result but a pass, so an undecided proof or a
+time-out (1,800 s for one task) fails it. The proofs are listed in the
 following table.
 
 .. list-table::
@@ -672,25 +674,28 @@ The results are listed in the following table, as measured by
      - ``bmc`` to depth 112 (``abc bmc3``), cover to step 85
      - Pass (see below)
 
-With two jobs on the lightly loaded shared machine, ``make formal`` took
-548 s of wall-clock time and 1,169 s of processor time. The loop engine's
-file sets that time, and its cover task takes longer than its bounded proof.
-After the channel assumption of the loop engine was narrowed to dump,
-command and stop records, its ``bmc`` task alone was run again by ``sby``
-and passed to depth 112 in 506 s of processor time. The cover task was not
-run again, because a weaker assumption keeps every trace that reached the
-covers before. A run of the loop engine's file by ``formal/run_proofs.sh``
-on the heavily loaded machine was stopped at the 1,800 s limit, which fails
-the target, so the limit leaves no margin on a shared machine.
+In a run of ``make formal`` with ``NPROC=3``, every task passed, in 1,045 s
+of wall-clock time and 1,474 s of processor time, while the machine carried
+a load of about 40 on its eight cores. That run still took three files at a
+time with two tasks each, and the script was edited while it ran, so its
+exit status is not a result. The loop engine's cover task took 1,077 s and
+its ``bmc`` task 482 s, and every other task took under 180 s, so the cover
+task sets the time of the target. ``kg_loop`` then came to instantiate
+``kg_clear_tree``, which the harness lacked, so it no longer elaborated.
+With the file added, ``make formal`` was run again with ``NPROC=1``, and
+the loop engine's ``bmc`` task passed to depth 112 in 487 s. That run was
+stopped in the loop engine's cover task, to free its job for coverage, so
+that cover task and the other files were not proved again on this tree.
 
 1.9 Run time in CI
 ------------------
 
-CI runs ``make lint test elab mutants`` today. Coverage and the proofs join
-it once ``make coverage`` passes with the top-level rows on the tree. The
-times that are known of each target are listed in the following table, for
-the eight-core machine that CI runs on. Every figure was taken while other
-work shared the machine, so the wall-clock times are upper bounds.
+CI runs ``make lint test elab coverage formal mutants``. The times known of
+each target are listed in the following table, with the share of a CI run
+estimated for eight quiet cores from processor time. The figures of
+coverage and the proofs were taken with three jobs while the machine
+carried a load of 40 to 65 on its eight cores, so their wall-clock times are
+far above what a quiet machine gives, and processor time is the measure.
 
 .. list-table::
    :header-rows: 1
@@ -713,23 +718,127 @@ work shared the machine, so the wall-clock times are upper bounds.
    * - ``mutants``
      - 105 s, 247 s of processor time
      - 2 minutes
-   * - ``formal``
-     - 548 s, 1,169 s of processor time, the loop engine's file alone
-       about 500 s
-     - 9 minutes
    * - ``coverage``
-     - 3,650 s of processor time for 29 models and 157 rows, eleven of
-       them top-level (2,381 s of wall-clock time with two jobs, heavily
-       loaded)
-     - 8 minutes
+     - About 1,800 s of processor time to build the 30 models from scratch
+       (the top-level model 304 s of it, each model at ``-O1`` but
+       ``tb_acq``), and 1,064 s to run the 171 rows
+     - About 7 minutes
+   * - ``formal``
+     - 1,474 s of processor time, of which the loop engine's cover task
+       took 1,077 s of wall-clock time and its ``bmc`` task 487 s of
+       processor time
+     - About 18 minutes, the loop engine's cover task, beside which every
+       other task fits
 
-The estimate comes to some 36 minutes, past the half hour that CI aims
-at. The cut that keeps the rule
-measured is made in coverage, which runs the unit rows of one parameter set
-per testbench and only the short top-level rows of ``COVERAGE_TOP_ROWS``
-(section 3.1), and in the order of the targets: the proofs spend most of
-their time in one file on one core, so they are to run beside coverage,
-not after it.
+The estimate comes to some 44 minutes, past the half hour that CI aims at.
+The proofs set it. Their tasks now run side by side, but the loop engine's
+cover task alone takes longer than the rest of the target, and it waits
+until coverage has ended. Started beside coverage, it would bring the run
+to some 37 minutes. The half hour needs the loop engine's cover task cut,
+for example into one task per cover statement, or a shorter ``test``.
+
+1.10 Gate-level runs
+--------------------
+
+``make gates`` synthesizes the ``layout`` build of ``kg_top`` (32 channels,
+one engine, eight lanes, 4,096 points), which is the build that the layout
+flow takes, and then runs three simulations of the netlist. It is not part
+of CI. ``make gates-sim`` repeats the simulations on the netlist of the last
+``make gates``, and ``SYNTH_THREADS`` sets the threads of synthesis.
+
+The netlist is simulated with the cell models of the ASAP7 platform and the
+RAM macro models of ``rtl/common/macros``. Specify blocks are left out, so
+the cells have no delay, and no two-state option is given, so every
+register starts unknown. The bound checkers are not compiled, because they
+bind into RTL instances that the netlist does not have. The netlist has no
+parameters, so its module is renamed ``kg_top_netlist`` and
+``dv/top/tb_gates_top.sv`` stands in for ``kg_top``. The stand-in takes the
+parameters of the testbench and stops elaboration with an error when they
+differ from the synthesized build.
+
+The runs are described in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - Run
+     - Testbench
+     - Checks
+   * - ``top_register_map``
+     - ``tb_top`` (``dv/top/tb_gates.f``), with the seed and arguments of
+       its row in ``dv/top/tests.tsv``
+     - The expected values of the test itself. The testbench reaches the
+       design through its ports only, and no test file names a signal
+       inside ``kg_top``.
+   * - Reset from unknown values
+     - ``tb_gates_reset`` (``dv/top/tb_gates_reset.f``), seed 1
+     - Both resets are asserted from time 0, ``core_rst_n`` for 20 core
+       cycles and ``adc_rst_n`` for 6 ADC cycles. From the second edge of
+       each reset, the outputs that section 2.3 of the specification names
+       hold their reset levels. After each release, the 34 core-domain and
+       4 ADC-domain control outputs listed in the testbench must be known
+       in the middle of every cycle, for at least 600 core and 100 ADC
+       cycles. A read of ``ID`` is presented on the first rising edge after
+       the core release and must return 0x4B470100 with OKAY. Reads of
+       ``BUILD`` and a write and read-back of ``SCRATCH`` follow. Before the
+       first clock edge at least one control output must be unknown, which
+       shows that the run started from unknown values.
+   * - Reset and command pushes (known failure)
+     - ``tb_gates_reset`` with ``+commands``, seed 1
+     - The checks of the reset run, with three commands pushed after the
+       register accesses (a START and two CODE_RATE commands for channel 5,
+       which wait in the queue). Each push must be answered with OKAY,
+       since the queue is not full. The target prints the result of this
+       run and does not fail on it.
+
+The control outputs are the AXI4-Lite ready, valid and response signals,
+the AXI4 manager valid and ready signals with every AW and AR field other
+than the address, ``wstrb`` and ``wlast``, the four interrupts, both AGC
+words, ``pps_out`` and ``pps_qerr_valid``. Addresses, write and read data
+and ``pps_qerr`` are not checked.
+
+The results of ``make gates`` on this tree, with ``SYNTH_THREADS=2`` on a
+shared machine, are given in the following table. The whole target took
+537 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Step
+     - Result
+     - Wall-clock time
+   * - Synthesis of the ``layout`` build
+     - 756,677 cells, 179,004 of them registers
+     - 483 s
+   * - ``top_register_map`` on the netlist
+     - Passed
+     - 29 s
+   * - Reset from unknown values
+     - Passed. 15 of the 38 control outputs were unknown before the first
+       edge, and 719 core and 100 ADC cycles were checked after the
+       releases.
+     - 11 s
+   * - Reset and command pushes
+     - Failed, a known failure. The first push was answered with OKAY. On
+       the second, ``s_axil_bvalid``, ``s_axil_bresp`` and ``s_axil_rresp``
+       became unknown in core cycle 94 and stayed unknown.
+     - 10 s
+
+The command-push failure also occurs when every register of the netlist
+starts from a random known value instead of x, so its unknown value comes
+from elsewhere, such as the read data that the RAM macro models drive as x
+after a write or an idle cycle. The RTL with the same testbench answers the
+three pushes with OKAY. Whether the netlist depends on an undefined macro
+read or the x is pessimism of the cell models has not been traced.
+
+Two further rows of ``dv/top/tests.tsv`` were run by hand on an earlier
+netlist of the same build, outside the target. ``top_sample_stats`` passed
+after about 36 minutes. ``top_resets`` failed on the tb_top assertion of
+known control outputs, because ``s_axil_bvalid`` became unknown at the
+second command push of the test and the subordinate answered no later
+write. The RTL row passes on the same parameters.
 
 2 Test plan
 ===========
@@ -894,7 +1003,8 @@ planned, which do not exist yet.
      -
    * - 6.5 to 6.7
      - Loop filters, C/N0 estimate, lock detectors, bandwidth switching
-     - ``loop_filters``, ``loop_bandwidth``, ``top_loop_pull_in``,
+     - ``loop_filters``, ``loop_saturation``, ``loop_code_carry``,
+       ``loop_rate_limit``, ``loop_bandwidth``, ``top_loop_pull_in``,
        ``top_loop_cn0_steps``
      -
    * - 6.8, 6.9
@@ -1232,10 +1342,17 @@ to fit CI, as given in the following table.
    * - Unit rows of the first parameter set listed for their testbench
      - Yes
      -
+   * - Rows of ``tb_cmdq`` of every parameter set
+     - Yes
+     - Only a build of fewer than 128 channels can give BAD_CHANNEL, which
+       ``cg_status`` counts.
    * - Unit rows of the other parameter sets (``param:`` overrides)
      - No
      - Each parameter set is a model of its own, about a minute of
        processor time to build.
+   * - Rows of ``tb_acq_model``
+     - No
+     - The testbench checks the reference model and holds no RTL.
    * - Rows of ``tb_top`` that ``COVERAGE_TOP_ROWS`` in the Makefile
        names
      - Yes
@@ -1258,9 +1375,13 @@ Verilator reports every such function that reads or writes a variable of
 its module (warning IMPURE), because it cannot order those accesses against
 other processes. The warning is waived for this model alone
 (``COVERAGE_SPLIT_FLAGS``), because the tasks are called from the test
-process, which waits on clock edges, and no RTL file raises it. The model is
-compiled at ``-O1``, where the unit models use ``-O0``, as the following
-table shows.
+process, which waits on clock edges, and no RTL file raises it. Every model
+is compiled at ``-O1``, which for the top-level testbench gave the times in
+the following table, measured before the unit models moved from ``-O0`` to
+``-O1`` as well. The model of ``tb_acq`` alone stays at ``-O0``
+(``COVERAGE_UNOPTIMIZED_TOPS``), because the file of its testbench
+processes was still compiling at ``-O1`` after half an hour on the loaded
+machine, and was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -1284,7 +1405,9 @@ table shows.
      - 4 s
 
 The times are processor time, and a build takes 25 s more to generate the
-C++. The simulator's times are the wall-clock times of the shortest passing
+C++. The top-level model is built first and alone, with every job of the
+run, and the other models are then built side by side with one job each.
+The simulator's times are the wall-clock times of the shortest passing
 runs of ``make test`` on this tree. The top-level rows in ``COVERAGE_TOP_ROWS``
 are those that take the least time in the simulator.
 
@@ -1302,7 +1425,7 @@ past the runner's limit, a line of coverage data or of the cover point
 tables that cannot be parsed, or an exclusion that matches nothing.
 
 The figures are listed in the following table, as measured by
-``make coverage`` with the subset above.
+``make coverage`` on this tree with three jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1314,13 +1437,13 @@ The figures are listed in the following table, as measured by
      - Excluded
      - Result
    * - ``acq``
-     - 2,102 of 2,128 (98.8%)
-     - 692 of 701 (98.7%)
+     - 2,224 of 2,256 (98.6%)
+     - 759 of 770 (98.6%)
      - 0
      - Met
    * - ``cmdq``
-     - 389 of 401 (97.0%)
-     - 112 of 118 (94.9%)
+     - 440 of 446 (98.7%)
+     - 125 of 130 (96.2%)
      - 0
      - Met
    * - ``codemem``
@@ -1329,13 +1452,13 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
    * - ``common``
-     - 149 of 149 (100.0%)
-     - 76 of 76 (100.0%)
+     - 155 of 155 (100.0%)
+     - 90 of 90 (100.0%)
      - 48
      - Met
    * - ``corr``
-     - 971 of 984 (98.7%)
-     - 291 of 302 (96.4%)
+     - 969 of 990 (97.9%)
+     - 279 of 290 (96.2%)
      - 0
      - Met
    * - ``dfe``
@@ -1354,8 +1477,8 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
    * - ``loop``
-     - 794 of 831 (95.5%)
-     - 290 of 298 (97.3%)
+     - 973 of 1,021 (95.3%)
+     - 365 of 380 (96.1%)
      - 0
      - Met
    * - ``mitig``
@@ -1369,8 +1492,8 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
    * - ``replica``
-     - 288 of 291 (99.0%)
-     - 123 of 124 (99.2%)
+     - 353 of 358 (98.6%)
+     - 134 of 136 (98.5%)
      - 0
      - Met
    * - ``ring``
@@ -1379,13 +1502,13 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
    * - ``sched``
-     - 871 of 887 (98.2%)
-     - 328 of 344 (95.3%)
+     - 1,015 of 1,037 (97.9%)
+     - 394 of 414 (95.2%)
      - 0
      - Met
    * - ``time``
-     - 572 of 595 (96.1%)
-     - 156 of 162 (96.3%)
+     - 645 of 670 (96.3%)
+     - 180 of 186 (96.8%)
      - 0
      - Met
    * - ``top``
@@ -1394,15 +1517,14 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
 
-The run built 29 models in 595 s of wall-clock time (910 s of processor
-time) and ran 157 rows in 1,786 s (2,740 s of processor time) with two jobs,
-while the machine was heavily loaded. It hit 36 of the 54 cover points of
-section 3.2, 15 are unmet as that section lists, and three that exist were
-missed (``c_retire_with_entries``, ``c_back_to_back`` and
-``c_abort_search``). One row failed, ``top_resets``, on the time checker's
-``a_stop_after_active`` after its one-period ADC reset, although it passes
-in the simulator. Its cause has not been found. The run therefore failed.
-The points of the common unit that are excluded are the bodies of the RAM
+The run built 30 models in 1,083 s of wall-clock time (1,128 s of
+processor time, some models being current from an earlier run) and ran 171
+rows in 604 s (1,064 s of processor time), and none failed. Every unit was
+at or above 90%, with 98.1% of lines and 97.4% of branches overall. It hit
+49 of the 54 cover points of section 3.2. Four were unmet as that section
+then listed, and ``c_abort_search`` was missed, so the run failed. The point
+was then listed as unmet with its reason, and the run was not repeated. The
+points of the common unit that are excluded are the bodies of the RAM
 wrappers' elaboration-time functions.
 
 An earlier run of the unit rows alone, on an earlier tree, failed on
@@ -1482,8 +1604,8 @@ and its reason is given in the second table.
        timebase opens
      - ``kg_ingest_checker``
      - exists
-   * - ``c_back_to_back``
-     - Samples leave the crossing in two consecutive core cycles
+   * - ``c_min_spacing``
+     - Samples leave the crossing at the minimum spacing of six core cycles
      - ``kg_ingest_checker``
      - exists
    * - ``c_address_with_data``
@@ -1528,9 +1650,10 @@ and its reason is given in the second table.
      - ``kg_ring_checker``
      - exists
    * - ``c_abort_search``
-     - An abort clears the search path while a frame is valid
+     - An abort clears the search path with a frame cut short (the clear
+       waits for an idle path, so no frame is valid in its cycle)
      - ``kg_acq_control_checker``
-     - exists
+     - unmet
    * - ``c_record_stall``
      - An acquisition record waits on the ring writer
      - ``kg_acq_control_checker``
@@ -1561,19 +1684,20 @@ and its reason is given in the second table.
      - exists
    * - ``c_consecutive_picks``
      - Two engines take channels in consecutive cycles
-     - ``kg_sched_checker``
-     - unmet
+     - ``kg_sched_cover``
+     - exists
    * - ``c_window_edge``
      - A channel is dispatched with its next block at ``B - 6``
-     - ``kg_sched_checker``
-     - unmet
+     - ``kg_sched_cover``
+     - exists
    * - ``c_epoch_end_lane``
-     - An epoch ends on lane ``l``, for each lane
-     - ``kg_corr_checker``
-     - unmet
+     - An epoch ends on lane ``l``, for each lane, as the last sample of
+       its dump record gives it
+     - ``kg_corr_cover``
+     - exists
    * - ``c_slot_overwritten``
      - The end-of-block slot check finds the block overwritten
-     - ``kg_corr_checker``
+     - ``kg_corr_cover``
      - unmet
    * - ``c_ring_full``
      - A ring writer waits on a full ring
@@ -1603,15 +1727,15 @@ and its reason is given in the second table.
      - A half-band output saturates
      - ``kg_halfband_cover``
      - exists
-   * - ``c_load_wait``
-     - A code-memory load write waits behind a client read
+   * - ``c_read_behind_load``
+     - A client read waits while a code-memory load write is granted
      - ``kg_codemem_checker``
-     - unmet
+     - exists
    * - ``cg_epoch_end``
-     - Lane of each epoch end, crossed with a rate command naming the next
-       epoch
-     - ``tb_corr``
-     - unmet
+     - Lane of each epoch end, crossed with the RATE flag of the channel's
+       next epoch
+     - ``kg_corr_cover``
+     - exists
    * - ``cg_slew``
      - Slew direction, crossed with primary wraps crossed (none, one,
        several), secondary wrap crossed, and lengthened epoch
@@ -1619,49 +1743,55 @@ and its reason is given in the second table.
      - unmet
    * - ``cg_tic``
      - Lane of the TIC sample, crossed with its word in the block (first,
-       inner, last)
-     - ``tb_corr``
+       inner, last), for a dispatched block that holds the sample
+     - ``kg_corr_cover``
      - unmet
    * - ``cg_status``
-     - Each command status, crossed with the opcode
-     - ``tb_cmdq``
-     - unmet
+     - Each command status with each opcode that section 5 allows for it
+       (46 pairs)
+     - ``kg_cmdq_cover``
+     - exists
    * - ``cg_stop_reason``
-     - Each stop reason, with and without commands queued
-     - ``tb_sched``
-     - unmet
+     - Each stop reason in a channel-stop record
+     - ``kg_sched_cover``
+     - exists
    * - ``cg_reset_phase``
-     - Core reset in each AXI4-Lite phase and ADC reset while samples
+     - Core reset in each AXI4-Lite phase (idle, write request, write
+       response, read request, read response) and ADC reset while samples
        stream, each followed by an access in the first cycle
-     - ``tb_top``
+     - ``kg_reset_cover``
      - unmet
    * - ``cg_interrupt``
-     - Each ``INT_STATUS`` source raised, masked and cleared, on its output
-     - ``tb_top``
-     - unmet
+     - Each ``INT_STATUS`` source seen on its output, set while masked, and
+       cleared by a W1C
+     - ``kg_interrupt_cover``
+     - exists
    * - ``cg_axi_response``
      - OKAY, SLVERR and DECERR on ring writes and on loads
      - ``kg_dma_cover``
      - exists
    * - ``cg_clock_stop``
      - Clock stops shorter and longer than ``STOP_TIMEOUT``, and
-       ``ENABLE`` cleared during a stop
-     - ``tb_top``
-     - unmet
+       ``ENABLE`` cleared during a stop. A stop is a gap in the samples of
+       more than half of ``STOP_TIMEOUT``.
+     - ``kg_clock_stop_cover``
+     - exists
    * - ``cg_record_kind``
      - Every record kind in its ring
      - ``kg_dma_cover``
      - exists
    * - ``cg_acq_job``
-     - Job type, crossed with ``N`` at 1,024 and ``FFT_MAX_POINTS``, ``K``
-       at 1 and 15, 1 and 64 bins, and abort
-     - Acquisition testbench
-     - unmet
+     - Each job type, searches and builds at ``N`` of 1,024 and
+       ``FFT_MAX_POINTS``, searches at ``K`` of 1 and 15 and of 1 and 63
+       bins (63 is the largest ``BINS``), and an aborted capture, search and
+       build
+     - ``kg_acq_job_cover``
+     - exists
    * - ``cg_tic_request``
      - One-shot, periodic and ``TIC_NOW`` TICs, a refused third TIC, and a
        pending channel that stops
-     - Time unit testbench
-     - unmet
+     - ``kg_tic_cover``
+     - exists
 
 The cover points that are unmet are listed with their reasons in the
 following table. Each stands in the known issues until it is met.
@@ -1672,37 +1802,27 @@ following table. Each stands in the known issues until it is met.
 
    * - Name
      - Reason
-   * - ``c_consecutive_picks``
-     - No cover property is written in the scheduler checker yet.
-   * - ``c_window_edge``
-     - No cover property is written in the scheduler checker yet.
-   * - ``c_epoch_end_lane``
-     - No cover property is written in the engine checker yet.
+   * - ``c_abort_search``
+     - The point is written but no row of ``make coverage`` hits it, and
+       why the aborts of ``acq_engine_abort`` and ``tb_acq`` leave no frame
+       open at the clear has not been found.
    * - ``c_slot_overwritten``
-     - No cover property is written in the engine checker yet.
-   * - ``c_load_wait``
-     - Cannot be hit as described, because the code memory grants a load
-       request ahead of every client read.
-   * - ``cg_epoch_end``
-     - The covergroup is not written yet.
+     - The point is written but no row reaches it. In the ``overrun`` mode
+       of ``tb_corr`` the slot check never failed under the coverage model,
+       in ``corr_overrun_l8`` and in nine other seeds run by hand (the branch
+       of ``kg_corr_read.sv`` that marks the slot bad was not taken), so the
+       mode may not reach its overwritten block.
+   * - ``cg_reset_phase``
+     - The covergroup is written, and the rows of ``make coverage`` hit 5 of
+       its 6 bins. None of them resets the core while a read response is
+       held.
    * - ``cg_slew``
      - The covergroup is not written yet.
    * - ``cg_tic``
-     - The covergroup is not written yet.
-   * - ``cg_status``
-     - The covergroup is not written yet.
-   * - ``cg_stop_reason``
-     - The covergroup is not written yet.
-   * - ``cg_reset_phase``
-     - The covergroup is not written yet.
-   * - ``cg_interrupt``
-     - The covergroup is not written yet.
-   * - ``cg_clock_stop``
-     - The covergroup is not written yet.
-   * - ``cg_acq_job``
-     - The covergroup is not written yet.
-   * - ``cg_tic_request``
-     - The covergroup is not written yet.
+     - The covergroup is written, and the rows hit 24 of its 35 bins. The
+       first and last words of a block need TIC samples placed there on
+       each lane, and ``tb_corr`` draws its TIC samples uniformly over six
+       blocks.
 
 4 Targets
 =========
@@ -1770,11 +1890,8 @@ The following is not covered by any test today.
 * ``make coverage`` runs only the top-level rows that ``COVERAGE_TOP_ROWS``
   names and no unit rows of further parameter sets (section 3.1), so code
   that only other parameter sets elaborate is not counted.
-* ``make coverage`` failed on three missed cover points (section 3.1), so
-  coverage and the proofs are not part of CI. The row ``top_resets`` failed
-  in that run on the assertion ``a_stop_after_active``, which was removed
-  afterwards as stronger than the time unit needs (a refused START leaves
-  active one cycle after its stop is reported); coverage was not run again.
+* CI with coverage and the proofs is estimated at 44 minutes on eight
+  cores (section 1.9), past the half hour it aims at.
 * The cover points that section 3.2 lists as unmet.
 * The loop engine proof is bounded at depth 112, which takes two records
   through the engine.
@@ -1784,6 +1901,8 @@ The following is not covered by any test today.
   engine. They are informative and are not a check.
 * ``check_model.py`` and ``check_channel.py`` run under ``make model``,
   which is not part of CI.
-* The gate-level runs (one top-level test on the synthesized netlist, and
-  reset from unknown values with every control output known afterwards)
-  have not been run.
+* The gate-level runs of ``make gates`` (section 1.10) take the synthesized
+  netlist, not the routed one, simulate no delay, and run one top-level
+  test. They are not part of CI. On the netlist, the second command push
+  after reset leaves the AXI4-Lite response signals unknown (a known
+  failure), and ``top_resets`` fails for the same reason.

@@ -15,9 +15,12 @@ plan=${COVERAGE_PLAN:-doc/verification.rst}
 read -ra build_flags <<<"${COVERAGE_FLAGS:---binary --timing --assert --coverage-line --coverage-user -Wno-fatal -MAKEFLAGS OPT_FAST=-O0}"
 read -ra extra_lists <<<"${COVERAGE_EXTRA_LISTS:-}"
 read -ra one_build_tops <<<"${COVERAGE_ONE_BUILD:-}"
+read -ra all_build_tops <<<"${COVERAGE_ALL_BUILDS:-}"
 read -ra skipped_tops <<<"${COVERAGE_SKIP_TOPS:-}"
 read -ra split_tops <<<"${COVERAGE_SPLIT_TOPS:-}"
 read -ra split_flags <<<"${COVERAGE_SPLIT_FLAGS:-}"
+read -ra unoptimized_tops <<<"${COVERAGE_UNOPTIMIZED_TOPS:-}"
+read -ra unoptimized_flags <<<"${COVERAGE_UNOPTIMIZED_FLAGS:-}"
 top_rows=${COVERAGE_TOP_ROWS:-}
 timeout_s=${TEST_TIMEOUT:-600}
 build_timeout_s=${COVERAGE_BUILD_TIMEOUT:-3600}
@@ -124,7 +127,7 @@ while IFS=$'\x1f' read -r name list top seed expect args flags; do
     continue
   fi
   key="$top-$(printf '%s\n' "$list" "$top" "${compile[@]}" | md5sum | cut -c1-8)"
-  if [[ " ${one_build_tops[*]} " =~ \ ($top|all)\  ]]; then
+  if [[ " ${one_build_tops[*]} " =~ \ ($top|all)\  ]] && [[ " ${all_build_tops[*]} " != *" $top "* ]]; then
     first_build[$list:$top]=${first_build[$list:$top]:-$key}
     if [ "${first_build[$list:$top]}" != "$key" ]; then
       other_builds+=("$name")
@@ -224,6 +227,9 @@ build_one() {
     extra+=("${split_flags[@]}")
     build_jobs=$jobs
   fi
+  if [[ " ${unoptimized_tops[*]} " == *" ${build_top[$key]} "* ]]; then
+    extra+=("${unoptimized_flags[@]}")
+  fi
 
   # C harnesses are compiled as C, as the simulator does. Verilator would
   # compile them as C++, and a file without extern "C" then links no import.
@@ -306,15 +312,19 @@ parallel() {
 }
 
 started=$SECONDS
-# The split tops take longest and start first
+# A split top compiles with every job, so it is built alone and first
 keys=$(printf '%s\n' "${row_build[@]}" | sort -u)
 first_keys=""
 for top in "${split_tops[@]}"; do
   first_keys+=" $(grep "^$top-" <<<"$keys" | tr '\n' ' ')"
 done
-keys="$first_keys $(grep -vxF -f <(printf '%s\n' $first_keys) <<<"$keys" | tr '\n' ' ')"
+other_keys=$(grep -vxF -f <(printf '%s\n' $first_keys) <<<"$keys" | tr '\n' ' ')
+keys="$first_keys $other_keys"
 echo "coverage: ${#names[@]} tests on $(wc -w <<<"$keys") models, $jobs at a time"
-parallel build_one $keys
+for key in $first_keys; do
+  build_one "$key"
+done
+parallel build_one $other_keys
 built=$SECONDS
 parallel run_one "${names[@]}"
 
@@ -614,7 +624,9 @@ for text in below:
 if missed_points:
     problems.append(f"COVER POINTS MISSED: {len(missed_points)} of {len(plan_points)}: {' '.join(missed_points)}")
 if unmet_points:
-    print(f"coverage: {len(unmet_points)} cover points unmet, as the plan lists with reasons: {' '.join(unmet_points)}")
+    print(f"coverage: {len(unmet_points)} cover points unmet, as the plan lists:")
+    for name in unmet_points:
+        print(f"  {name}: {unmet_reasons[name]}")
 hit_points = len(plan_points) - len(missed_points) - len(unmet_points)
 print(f"coverage: {len(folders) - len(below)} of {len(folders)} units at or above {target:.0f}%,"
       f" {hit_points} of {len(plan_points)} cover points hit")
@@ -623,6 +635,10 @@ for text in problems:
 sys.exit(1 if problems else 0)
 EOF
 if [ "${PIPESTATUS[0]}" -ne 0 ]; then
+  failed=$((failed + 1))
+fi
+if ! grep -q '^coverage: [0-9]* of [0-9]* units at or above' "$out/report.txt" 2>/dev/null; then
+  echo "coverage: the report in $out/report.txt is incomplete"
   failed=$((failed + 1))
 fi
 

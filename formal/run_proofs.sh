@@ -15,7 +15,7 @@ pattern=${PROOFS:-}
 # Yosys's abc hangs with a long TMPDIR
 export TMPDIR=/tmp
 
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 timeout /usr/bin/time; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: $tool is not on PATH" >&2
     exit 1
@@ -54,38 +54,43 @@ if [ ${#tasks[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Tasks of one file run in one process, two at a time, because they share a
-# status database
-run_file() {
-  local file=$1
-  local name
-  name=$(basename "$file" .sby)
-  local selected=()
-  local entry
-  for entry in "${tasks[@]}"; do
-    if [ "${entry%%:*}" = "$file" ]; then
-      selected+=("${entry#*:}")
-      rm -rf "$out_dir/${name}_${entry#*:}"
-    fi
-  done
-  if [ ${#selected[@]} -eq 0 ]; then
-    return 0
-  fi
-  rm -rf "$out_dir/$name"
-  timeout "$timeout_s" sby -f -j 2 --prefix "$out_dir/$name" "$file" "${selected[@]}" \
-    >"$out_dir/$name.log" 2>&1
-  echo $? >"$out_dir/$name.rc"
+# Each task runs as a process of its own, in a work folder of its own, so
+# the job count bounds the processes. Files named in FORMAL_FIRST start
+# first, because the others fit beside them.
+run_task() {
+  local entry=$1
+  local file=${entry%%:*}
+  local task=${entry#*:}
+  local work
+  work="$out_dir/$(basename "$file" .sby)_$task"
+  rm -rf "$work"
+  /usr/bin/time -f '%U %S' -o "$work.cpu" timeout "$timeout_s" \
+    sby -f -d "$work" "$file" "$task" >"$work.log" 2>&1
+  echo $? >"$work.rc"
 }
 
-# Files run in parallel up to the job count
+ordered=()
+for first in ${FORMAL_FIRST:-}; do
+  for entry in "${tasks[@]}"; do
+    if [ "$(basename "${entry%%:*}" .sby)" = "$first" ]; then
+      ordered+=("$entry")
+    fi
+  done
+done
+for entry in "${tasks[@]}"; do
+  if [[ " ${ordered[*]} " != *" $entry "* ]]; then
+    ordered+=("$entry")
+  fi
+done
+
 start=$SECONDS
 running=0
-for file in "${files[@]}"; do
+for entry in "${ordered[@]}"; do
   if [ $running -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
-  run_file "$file" &
+  run_task "$entry" &
   running=$((running + 1))
 done
 wait
@@ -95,7 +100,8 @@ wait
 # ============================================================================
 
 failed=0
-printf '%-34s %-16s %-8s %-18s %s\n' proof engine result depth seconds
+cpu_total=0
+printf '%-34s %-16s %-8s %-18s %7s %7s\n' proof engine result depth seconds cpu
 for entry in "${tasks[@]}"; do
   file=${entry%%:*}
   task=${entry#*:}
@@ -108,7 +114,7 @@ for entry in "${tasks[@]}"; do
 
   result=MISSING
   seconds=-
-  if [ "$(cat "$out_dir/$name.rc" 2>/dev/null)" = 124 ]; then
+  if [ "$(cat "$work.rc" 2>/dev/null)" = 124 ]; then
     result=TIMEOUT
     seconds=$timeout_s
   elif [ -f "$work/status" ]; then
@@ -130,10 +136,12 @@ for entry in "${tasks[@]}"; do
       bound="fails at step $step"
     fi
   fi
-  printf '%-34s %-16s %-8s %-18s %s\n' "${name}_$task" "$engine" "$result" "$bound" "$seconds"
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ {printf "%d", $1 + $2 + 0.5}' "$work.cpu" 2>/dev/null)
+  cpu_total=$((cpu_total + ${cpu:-0}))
+  printf '%-34s %-16s %-8s %-18s %7s %7s\n' "${name}_$task" "$engine" "$result" "$bound" "$seconds" "${cpu:--}"
 done
 
-echo "formal: ${#tasks[@]} tasks in $((SECONDS - start)) s"
+echo "formal: ${#tasks[@]} tasks in $((SECONDS - start)) s, $cpu_total s of processor time, $jobs at a time"
 if [ "$failed" -ne 0 ]; then
   echo "formal: FAILED (logs in $out_dir)"
   exit 1

@@ -61,4 +61,12 @@ module kg_codemem_checker
   // No request is taken in reset
   assert property (@(posedge clk) !rst_n |-> (request_ready == '0));
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_read_behind_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taken[PORT_LOAD] && (request_valid[NUM_CLIENTS-1:0] & ~request_write[NUM_CLIENTS-1:0]) != '0);
+
 endmodule

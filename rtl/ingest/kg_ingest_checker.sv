@@ -223,8 +223,9 @@ module kg_ingest_checker
   cover property (@(posedge core_clk) disable iff (!core_rst_n)
     $fell(core_request) && !$past(open) && $past(ack_before_open_q));
 
-  c_back_to_back :
-  cover property (@(posedge core_clk) disable iff (!core_rst_n) raw_valid [* 2]);
+  c_min_spacing :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+    raw_valid ##RAW_SPACING_MIN raw_valid);
 
   // verilog_format: on
 
