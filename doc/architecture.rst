@@ -324,7 +324,7 @@ table.
    * - ``kg_corr_output``
      - Dump and TIC latch records, and the write-back
    * - ``kg_replica``, ``kg_replica_source``, ``kg_replica_window``
-     - Code sources, chip window and tap replicas
+     - Code sources, running and slewed chip windows, tap replicas
 
 4.1 Blocks and ownership
 ------------------------
@@ -340,7 +340,11 @@ The ready set is a register vector of one bit per channel. The pick is
 round-robin in two classes, and channels at least four blocks behind go
 first. It is pipelined over two cycles, and a channel is marked held in the
 cycle it is picked, so a pick still in the pipeline is masked from the next
-one. A held channel stays held until the engine's write-back of its context
+one. The context of the picked channel is read in stage C and registered in
+stage D, stage E tests its next block against the ring, and stage F applies
+the decision to the flags and the dispatch registers. The scheduler registers
+the ring's progress, so it sees each block completion a cycle after the ring
+reports it. A held channel stays held until the engine's write-back of its context
 has been committed and the dumps of its block have entered the ordered dump
 queue. The scheduler does not read the state of a held channel, and a
 channel's dumps cannot overtake each other when it moves between engines.
@@ -424,12 +428,18 @@ split costs one cycle, and none when the boundary falls on the first lane of
 a group (measured by ``make test``, rows ``corr_split_l8`` and
 ``corr_split_l4``).
 
-The boundary takes a pass of its own, without lanes, in three cases: before a
-stop, at a TIC on the boundary sample (the latch then sees the new epoch), and
-with a slew. A slew also waits for the replica window to refill at the new
-chip position and for a pass that moves the code by the slew fraction, so an
-epoch end with a slew costs 19 cycles (``make test``, row
-``corr_split_slew_l8``, a known failure).
+The boundary takes a pass of its own, without lanes, in two cases: before a
+stop, and at a TIC on the boundary sample (the latch then sees the new
+epoch). A slew is applied by the second pass like the other fields of the
+update. Its lanes read the slewed replica window (section 4.4), and the
+1/256-chip part of the slew is added to the pass step and to each lane
+offset, so no pass of its own moves the code. With that fraction, a pass
+over a whole group of eight lanes at the largest code rate can move the code
+five chips, one more than the window shifts in a cycle. When the boundary
+falls on the first lane of a group, the slewed pass therefore stops before
+the last lane, which takes a pass of its own. An epoch end with a slew costs
+one cycle wherever it falls (``make test``, rows ``corr_split_slew_l8``,
+``corr_split_slew_fast_l8`` and ``corr_split_slew_l4``).
 
 The largest code rate is 0.5 chip per sample on L1/E1 and L5/E5a and 0.25
 chip per sample on G1. The minimum epoch is 512 chips on L1/E1 and L5/E5a and
@@ -460,6 +470,17 @@ and BOC(6,1) sum for CBOC(6,1,1/11). Tap offsets are signed, in 1/256 chip,
 which is finer than one sample at all sub-band rates. The window is filled
 from the code memory during the context prefetch, and a new dispatch starts
 without waiting for code words.
+
+Each job slot has a second window for a job that applies a slew, at its
+start sample or at an epoch end inside the block. It is loaded with the
+first window and starts at the slewed tail, the chip 16 before the slewed
+prompt. The LFSR states come from the slew positioner. The secondary
+indices are worked out by the job preparation from the context's indices,
+the primary wraps up to the slew and the slew's move, reduced modulo each
+secondary length. The job is ready when both windows are full and the
+second has the chips of eight passes queued. The slewed pass switches the
+slot to the second window, and the write-back takes its tail state from the
+window in use.
 
 4.5 Commands
 ------------
@@ -501,8 +522,8 @@ Because the chip index is zero at the boundary, the LFSR state after a slew
 depends only on ``r``. When a slew is staged, a positioner in the scheduler
 steps a copy of the initial LFSR states sixteen chips per cycle (at most
 1,024 cycles), and the channel is not ready until the position is done. The
-engine loads the result at the split group. A memory code needs no
-positioning.
+engine fills its slewed window from the result while the job is prepared. A
+memory code needs no positioning.
 
 4.7 Dump queue and sideband
 ---------------------------
@@ -563,7 +584,8 @@ whose signals are listed in the following table.
        complete yet
    * - ``band``
      - scheduler
-     - Sub-band of each channel
+     - Sub-band of each channel's newest START, including one refused by
+       the configuration checks, whose stop writes it
    * - ``resolve_valid``, ``resolve_channel``, ``resolve_latched``,
        ``resolve_next``
      - scheduler
@@ -640,12 +662,15 @@ apart, so no two records ever meet at the input of a stage.
      - ``kg_loop_discriminator``, ``kg_loop_cordic``
      - Five vectorings (P, VE, E, L and VL) issued on consecutive cycles
        into one CORDIC, then the early-minus-late division in linear mode
-       once the late magnitude is out. Results come 50 cycles after intake.
+       once E + L and E - L are formed, over two cycles. The phase and the
+       magnitudes come 50 cycles after intake and the quotient one cycle
+       later.
    * - Filters
      - ``kg_loop_filter``, ``kg_loop_multiply``
      - Carrier and code loops in 28 cycles on one shared two-stage
-       multiplier. Sums are formed in 50 bits and saturated to 48, and the
-       last code sums are split into halves
+       multiplier. Sums are formed in 50 bits, kept in chunks of at most 17
+       bits whose carries are taken when the sum is settled, and saturated
+       to 48 bits in the step after
    * - C/N0 and locks
      - ``kg_loop_cn0``
      - Window sums of the prompt magnitude and the phase-lock metric
@@ -698,7 +723,14 @@ in the engine, from its intake until its state is written back, or until
 its C/N0 window close is done. The waiting record stays at the head of the
 stream, so the interlock also holds back records of other channels behind
 it. The interlock lets every record read the state that the record before
-it wrote, without a bypass.
+it wrote, without a bypass. The lock of the channel at the head is looked
+up a cycle ahead, so a record whose channel was not at the port in the
+cycle before waits one cycle while any channel is locked. A record leaves
+for the ring a cycle after its slot reaches the head, from a register.
+
+The per-channel status flops and the intake's window counts clear from
+registered copies of the reset, one cycle after the other flops, so that
+no single flop drives their 2,432 clear pins (at 128 channels).
 
 5.4 Loop updates in the scheduler
 ---------------------------------
@@ -869,13 +901,15 @@ flop drives the pins of more than eight macros. The read pointer is a
 counter of its own, three positions ahead of the write pointer. The twiddle
 table is an octant table of 2,049 entries, a constant package written by
 ``kg_acq_fft_twiddle_gen.py``, read in quarters from copies of the entry
-register. Each twiddle is a complex multiply of four stages: byte
-products, their sums by operand byte, and the full product, carry-split
-over the last two. Every butterfly registers its input, and the delay
-enable of a stage is a register set a cycle ahead from the entry count and
-the tag. A frame leaves a transform at most ``N / 2 + 160`` cycles after
-it enters (``N / 2 + 121`` at 16,384 points, measured by
-``make test``, ``acq_fft_max16384_noise``).
+register. The mirrored coefficient is registered once and then copied, one
+copy per byte multiplier. Each twiddle is a complex multiply of four
+stages: byte products, their sums by operand byte, and the full product,
+carry-split over the last two. Every butterfly registers its input, and
+the delay enable of a stage is a register set a cycle ahead from the entry
+count and the tag, with one copy per group of the delay line. A frame
+leaves a transform at most ``N / 2 + 160`` cycles after it enters
+(``N / 2 + 128`` at 16,384 points, measured by ``make test``,
+``acq_fft_max16384_noise``).
 
 6.5 Block floating point
 ------------------------
@@ -971,7 +1005,10 @@ TIC sample, and one still waiting for a block that holds or follows the TIC
 sample. A write-back that latched clears the channel's bit for the oldest
 TIC it is pending on. A channel that stops before its TIC sample owes a 'not
 latched' record. Each event is compared with the TIC sample of both slots
-over two cycles and applied in the third. The TIC completes when its vector
+over two cycles and applied in the third. A new TIC reaches the slots a
+cycle after the generator sets it, and the slots and the record merge take a
+timebase restart a cycle after the generator, which sets no TIC in the
+restart cycle. The TIC completes when its vector
 is empty, the core has received sample ``T`` and the completion of the TIC
 before it is written.
 
@@ -1040,6 +1077,13 @@ returns the ring pointers to zero. No port accepts a transfer while the logic
 behind it is in reset. After the reset the core side keeps ingest closed and
 runs the restart handshake of section 9.2 with the ADC side. A restart also
 runs when firmware re-enables the sample path.
+
+In the acquisition engine every group of registers takes the core reset
+one cycle late from a register of its own (``kg_clear_tree``), so no flop
+drives the reset of the whole engine. The engine's ports are held quiet from
+the first cycle of the reset until one cycle after its release. The search path
+is cleared the same way from copies that are loaded a cycle ahead of the
+clear, so its timing is unchanged.
 
 9.2 Restart handshake
 ---------------------
