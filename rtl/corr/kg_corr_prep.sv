@@ -287,7 +287,10 @@ module kg_corr_prep
   assign tails_done = !tail_q[CODE_LENGTH_W+1] && !slew_tail_q[CODE_LENGTH_W+1];
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      tail_q      <= '0;
+      slew_tail_q <= '0;
+    end else if (start) begin
       tail_q <= (CODE_LENGTH_W + 2)'(chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
       slew_tail_q <= (CODE_LENGTH_W + 2)'(slew_chip) - (CODE_LENGTH_W + 2)'(REPLICA_BACK_CHIPS);
       tail_wraps_q <= '0;

@@ -115,7 +115,11 @@ module kg_loop_mode
   assign late_next      = count_step(late_start, late_wins_q);
 
   always_ff @(posedge clk) begin
-    if (step_q) begin
+    if (!rst_n) begin
+      hold_valid      <= 1'b0;
+      slew_valid      <= 1'b0;
+      switch_tracking <= 1'b0;
+    end else if (step_q) begin
       tong_count      <= tong_start;
       detected        <= detected_start;
       early_count     <= early_start;

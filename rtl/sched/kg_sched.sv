@@ -315,7 +315,9 @@ module kg_sched
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
+    if (!rst_n) begin
+      c_band_q <= '0;
+    end else if (pick_valid) begin
       c_band_q <= pick_band;
     end
   end

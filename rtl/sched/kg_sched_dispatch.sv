@@ -497,7 +497,10 @@ module kg_sched_dispatch
     // The engine is reserved from the pick to stage F, so no waiting job is
     // overwritten.
     always_ff @(posedge clk) begin
-      if (fill) begin
+      if (!rst_n) begin
+        out_tic_valid        <= 1'b0;
+        out_job_q.mode_valid <= 1'b0;
+      end else if (fill) begin
         out_channel[engine]  <= e_channel_q;
         out_block            <= e_block_q;
         out_start            <= !e_state_q.started;
@@ -535,7 +538,11 @@ module kg_sched_dispatch
 
     // The epoch after the job's is added here, off the merge
     always_ff @(posedge clk) begin
-      if (handshake) begin
+      if (!rst_n) begin
+        for (int job = 0; job < ENGINE_JOBS; job++) begin
+          job_q[job].given.mode_valid <= 1'b0;
+        end
+      end else if (handshake) begin
         job_q[take_q].given      <= out_job_q;
         job_q[take_q].next_epoch <= out_job_q.epoch + 1'b1;
       end
