@@ -88,13 +88,6 @@ module kg_loop
   assign dumps.ready = rst_n && (gap_q == 5'(ACCEPT_INTERVAL - 1)) && !used_q[alloc_q] && !locked;
   assign accept = dumps.valid && dumps.ready;
 
-  always_ff @(posedge clk) begin
-    looked_up_valid_q  <= dumps.valid;
-    looked_up_q        <= in_channel;
-    looked_up_locked_q <= lock_next[in_channel];
-    any_locked_q       <= |lock_next;
-  end
-
   // Window position at intake
   // The dump count of each channel's C/N0 window is kept here as well as in
   // the loop state, so that a dump that will close a window is known soon
@@ -528,6 +521,35 @@ module kg_loop
 
   always_ff @(posedge clk) begin
     lock_q <= lock_next;
+  end
+
+  // Intake lookups
+  // Both are taken from lock_q and the set and clear terms rather than from
+  // lock_next, which gives the same values and keeps the window count select
+  // out of the 128-way select.
+  logic looked_up_set;
+  logic looked_up_clear;
+  logic taken_stays_locked;
+  logic others_locked;
+
+  assign looked_up_set      = taken_closing && taken_channel_q == in_channel;
+  assign looked_up_clear    = close_done && close_index == in_channel;
+  assign taken_stays_locked = taken_closing && !(close_done && close_index == taken_channel_q);
+
+  always_comb begin
+    others_locked = 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (lock_q[channel] && !(close_done && CH_W'(channel) == close_index)) begin
+        others_locked = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    looked_up_valid_q  <= dumps.valid;
+    looked_up_q        <= in_channel;
+    looked_up_locked_q <= rst_n && (lock_q[in_channel] || looked_up_set) && !looked_up_clear;
+    any_locked_q       <= rst_n && (others_locked || taken_stays_locked);
   end
 
   always_ff @(posedge clk) begin
