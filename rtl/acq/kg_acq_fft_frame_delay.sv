@@ -13,8 +13,9 @@ module kg_acq_fft_frame_delay
     input  logic     clk,
     input  logic     rst_n,
     input  logic     clear,
-    input  logic     long_path,  // DELAY cycles, else one cycle
+    input  logic     long_path,       // DELAY cycles, else one cycle
     input  fft_tag_t in_tag,
+    input  logic     late_saturated,  // for the last taken a cycle before
     output fft_tag_t out_tag
 );
 
@@ -34,21 +35,28 @@ module kg_acq_fft_frame_delay
   logic                          last_pending_q;
   logic            [TIMER_W-1:0] last_count_q;
   logic                          last_saturated_q;
+  logic                          last_fresh_q;
+  logic                          last_saturated;
   logic                          emit_first;
   logic                          emit_last;
   logic                          take_first;
   logic                          take_last;
 
   assign take_first = long_path && in_tag.valid && in_tag.first;
-  assign take_last  = long_path && in_tag.valid && in_tag.last;
+  assign take_last = long_path && in_tag.valid && in_tag.last;
   assign emit_first = first_pending_q && (first_count_q == '0);
-  assign emit_last  = last_pending_q && (last_count_q == '0);
+  assign emit_last = last_pending_q && (last_count_q == '0);
+
+  assign last_saturated = last_saturated_q || (last_fresh_q && late_saturated);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       first_pending_q <= 1'b0;
       last_pending_q  <= 1'b0;
+      last_fresh_q    <= 1'b0;
     end else begin
+      last_fresh_q <= take_last;
+
       if (take_first) begin
         first_pending_q <= 1'b1;
       end else if (emit_first) begin
@@ -85,8 +93,11 @@ module kg_acq_fft_frame_delay
       if (take_last) begin
         last_count_q     <= TIMER_W'(DELAY - 2);
         last_saturated_q <= in_tag.saturated;
-      end else if (last_count_q != '0) begin
-        last_count_q <= last_count_q - 1'b1;
+      end else begin
+        last_saturated_q <= last_saturated;
+        if (last_count_q != '0) begin
+          last_count_q <= last_count_q - 1'b1;
+        end
       end
     end
   end
@@ -106,7 +117,7 @@ module kg_acq_fft_frame_delay
       out_q.first     <= emit_first;
       out_q.last      <= emit_last;
       out_q.valid     <= emit_first || (out_q.valid && !out_q.last);
-      out_q.saturated <= emit_last && last_saturated_q;
+      out_q.saturated <= emit_last && last_saturated;
       if (emit_first) begin
         out_q.train     <= first_info_q.train;
         out_q.size_log2 <= first_info_q.size_log2;

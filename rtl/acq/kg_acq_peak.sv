@@ -103,10 +103,26 @@ module kg_acq_peak
     end
   end
 
+  // Compare in halves
+  // The halves are compared side by side, so the select that fans out to
+  // both registers below follows a 16-bit compare instead of a 32-bit one.
+  localparam int VALUE_HALF_W = POWER_W / 2;
+
+  (* keep *)logic upper_greater;
+  (* keep *)logic upper_equal;
+  (* keep *)logic lower_greater;
+  logic candidate_leads;
+
+  assign upper_greater = candidate_q.value[POWER_W-1:VALUE_HALF_W] >
+      leader_q.value[POWER_W-1:VALUE_HALF_W];
+  assign upper_equal = candidate_q.value[POWER_W-1:VALUE_HALF_W] ==
+      leader_q.value[POWER_W-1:VALUE_HALF_W];
+  assign lower_greater = candidate_q.value[VALUE_HALF_W-1:0] > leader_q.value[VALUE_HALF_W-1:0];
+  assign candidate_leads = candidate_first_q || upper_greater || (upper_equal && lower_greater);
+
   // The saturation of a bin is complete only with its last cycle
   always_comb begin
-    leader_next = (candidate_first_q || (candidate_q.value > leader_q.value)) ? candidate_q :
-        leader_q;
+    leader_next = candidate_leads ? candidate_q : leader_q;
     finished_next = leader_next;
     finished_next.saturated = candidate_q.saturated;
   end
@@ -313,8 +329,18 @@ module kg_acq_peak
   logic   [   NOISE_LOW_W:0] noise_low_sum;
   logic   [NOISE_HIGH_W-1:0] noise_high_next;
 
-  assign second_next = (term_first_second_q || (second_candidate_q > second_q)) ?
-      second_candidate_q : second_q;
+  // Compared in halves, as the peak above
+  (* keep *)logic                      second_upper_greater;
+  (* keep *)logic                      second_upper_equal;
+  (* keep *)logic                      second_lower_greater;
+
+  assign second_upper_greater = second_candidate_q[POWER_W-1:VALUE_HALF_W] >
+      second_q[POWER_W-1:VALUE_HALF_W];
+  assign second_upper_equal = second_candidate_q[POWER_W-1:VALUE_HALF_W] ==
+      second_q[POWER_W-1:VALUE_HALF_W];
+  assign second_lower_greater = second_candidate_q[VALUE_HALF_W-1:0] > second_q[VALUE_HALF_W-1:0];
+  assign second_next = (term_first_second_q || second_upper_greater ||
+      (second_upper_equal && second_lower_greater)) ? second_candidate_q : second_q;
 
   // The noise sum is carry-split: the carry of the low half joins the high
   // half one cycle later. Each half is a carry-select add of two quarters,

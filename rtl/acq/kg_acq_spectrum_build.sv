@@ -203,20 +203,18 @@ module kg_acq_spectrum_build
   localparam int RIGHT_W = $clog2(RIGHT_MAX + 1);
   localparam int LEFT_W = $clog2(LEFT_MAX + 1);
 
-  logic  [RIGHT_W-1:0]                   right_next;
-  logic  [SHIFT_W-1:0]                   left_full;
+  logic [RIGHT_W-1:0]                   right_next;
+  logic [SHIFT_W-1:0]                   left_full;
 
   // The shift settings select every bit of the four components, so they
   // are registered once per component. The copies carry dont_touch so that
   // synthesis keeps them apart.
   (* dont_touch = "true" *)
-  logic  [        1:0][1:0]              right;
+  logic [        1:0][1:0]              right;
   (* dont_touch = "true" *)
-  logic  [        1:0][1:0][RIGHT_W-1:0] right_amount;
+  logic [        1:0][1:0][RIGHT_W-1:0] right_early;
   (* dont_touch = "true" *)
-  wide_t [        1:0][1:0]              round_half;
-  (* dont_touch = "true" *)
-  logic  [        1:0][1:0][ LEFT_W-1:0] left_amount;
+  logic [        1:0][1:0][ LEFT_W-1:0] left_amount;
 
   always_ff @(posedge clk) begin
     if (delay_valid_q[DELAY-3] && delay_first_q[DELAY-3]) begin
@@ -227,14 +225,11 @@ module kg_acq_spectrum_build
   assign left_full  = -shift_q;
   assign right_next = (shift_q > SHIFT_W'(RIGHT_MAX)) ? RIGHT_W'(RIGHT_MAX) : shift_q[RIGHT_W-1:0];
 
-  // The rounding constant is registered with the amount, off the adder path
-
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
         right[lane][part] <= !shift_q[SHIFT_W-1] && (shift_q != '0);
-        right_amount[lane][part] <= right_next;
-        round_half[lane][part] <= wide_t'(1) <<< (right_next - 1'b1);
+        right_early[lane][part] <= right_next - 1'b1;
         left_amount[lane][part]  <= (left_full > SHIFT_W'(LEFT_MAX)) ? LEFT_W'(LEFT_MAX) :
             left_full[LEFT_W-1:0];
       end
@@ -260,6 +255,9 @@ module kg_acq_spectrum_build
   logic                               rounded_valid_q;
   logic                               rounded_first_q;
 
+  // A right shift by r with rounding, (v + 2^(r-1)) >> r, is taken as a
+  // shift by r - 1, an increment and a shift by one, to keep a wide adder
+  // off the first stage.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
@@ -267,7 +265,7 @@ module kg_acq_spectrum_build
         value = (part == 0) ? wide_t'(delay_sample_q[DELAY-1][lane].i) :
             wide_t'(delay_sample_q[DELAY-1][lane].q);
         if (right[lane][part]) begin
-          rounded_q[lane][part] <= value + round_half[lane][part];
+          rounded_q[lane][part] <= value >>> right_early[lane][part];
         end else begin
           rounded_q[lane][part] <= value <<< left_amount[lane][part];
         end
@@ -278,9 +276,9 @@ module kg_acq_spectrum_build
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        shifted_q[lane][part] <= right[lane][part] ?
-            (rounded_q[lane][part] >>> right_amount[lane][part]) :
-            rounded_q[lane][part];
+        logic signed [ACQ_DATA_W-1:0] halved;
+        halved = ACQ_DATA_W'((rounded_q[lane][part][ACQ_DATA_W:0] + 1'b1) >> 1);
+        shifted_q[lane][part] <= right[lane][part] ? wide_t'(halved) : rounded_q[lane][part];
         code_q[lane][part] <= clamp(shifted_q[lane][part]);
       end
     end

@@ -32,6 +32,7 @@ module kg_fifo #(
   logic [COUNT_W-1:0] count_q;
   logic push;
   logic pop;
+  logic store;
 
   // Ports
   // Ready depends on the registered count only, so rd_ready has no path to
@@ -44,8 +45,11 @@ module kg_fifo #(
   assign pop      = rd_valid && rd_ready;
 
   // Storage
+  // No reset term here: a write while the pointers are held in reset is never read
+  assign store    = wr_valid && (count_q != FULL_COUNT);
+
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (store) begin
       storage_q[wr_index_q] <= wr_data;
     end
   end
