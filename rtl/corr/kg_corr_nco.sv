@@ -69,13 +69,41 @@ module kg_corr_nco
   endfunction
 
   // Two wraps in one pass happen only with a three-chip code, and then a
-  // secondary length of one needs the second reduction.
+  // secondary length of one needs the second reduction. The index plus one
+  // and plus two is compared with one and two lengths side by side, so the
+  // second reduction does not wait for the first. The top index is handled
+  // apart because one step past it wraps to zero in seven bits.
   function automatic logic [SECONDARY_W-1:0] secondary_wrap(input logic [SECONDARY_W-1:0] index,
                                                             input logic [1:0] wraps,
                                                             input logic [7:0] secondary_length);
-    logic [SECONDARY_W-1:0] once;
-    once = secondary_add(index, SECONDARY_W'(wraps != 2'd0), secondary_length);
-    return (wraps == 2'd2) ? secondary_add(once, SECONDARY_W'(1), secondary_length) : once;
+    logic [            7:0] index_wide;
+    logic [            7:0] one_on;
+    logic [            7:0] two_on;
+    logic [            8:0] two_lengths;
+    logic                   once_wraps;
+    logic                   twice_after_wrap;
+    logic                   twice_plain;
+    logic [SECONDARY_W-1:0] twice;
+    index_wide       = 8'(index);
+    one_on           = index_wide + 8'd1;
+    two_on           = index_wide + 8'd2;
+    two_lengths      = {secondary_length, 1'b0};
+    once_wraps       = one_on >= secondary_length;
+    twice_after_wrap = 9'(two_on) >= two_lengths;
+    twice_plain      = (index != '1) && (two_on >= secondary_length);
+
+    if (once_wraps) begin
+      twice = twice_after_wrap ? SECONDARY_W'(two_on - two_lengths[7:0]) :
+          SECONDARY_W'(two_on - secondary_length);
+    end else begin
+      twice = twice_plain ? SECONDARY_W'(two_on - secondary_length) : SECONDARY_W'(two_on);
+    end
+
+    case (wraps)
+      2'd0: return secondary_add(index, '0, secondary_length);
+      2'd2: return twice;
+      default: return secondary_add(index, SECONDARY_W'(1), secondary_length);
+    endcase
   endfunction
 
   // ==========================================================================
@@ -421,8 +449,8 @@ module kg_corr_nco
   // separate cycles.
   logic   [SECONDARY_W-1:0]                  pilot_secondary_q;
   logic   [SECONDARY_W-1:0]                  data_secondary_q;
-  logic   [SECONDARY_W-1:0]                  pilot_secondary_base;
-  logic   [SECONDARY_W-1:0]                  data_secondary_base;
+  logic   [SECONDARY_W-1:0]                  pilot_secondary_next;
+  logic   [SECONDARY_W-1:0]                  data_secondary_next;
   half_t                                     cycles_high_q;
 
   logic                                      d_valid_q;
@@ -434,9 +462,18 @@ module kg_corr_nco
   logic   [  NUM_LANES-1:0][  ADVANCE_W-1:0] d_lane_advance_q;
   logic   [  NUM_LANES-1:0]                  d_twelve_carry_q;
 
-  // A slewed pass counts on from the secondary indices of the slewed window
-  assign pilot_secondary_base = c_pass_q.slew ? c_slew_pilot_q : pilot_secondary_q;
-  assign data_secondary_base  = c_pass_q.slew ? c_slew_data_q : data_secondary_q;
+  // A slewed pass counts on from the secondary indices of the slewed window.
+  // Both counts are formed and the slew flag picks one, which keeps it off
+  // the modulo adds.
+  always_comb begin
+    if (c_pass_q.slew) begin
+      pilot_secondary_next = secondary_wrap(c_slew_pilot_q, c_wraps_q, c_pilot_length_q);
+      data_secondary_next  = secondary_wrap(c_slew_data_q, c_wraps_q, c_data_length_q);
+    end else begin
+      pilot_secondary_next = secondary_wrap(pilot_secondary_q, c_wraps_q, c_pilot_length_q);
+      data_secondary_next  = secondary_wrap(data_secondary_q, c_wraps_q, c_data_length_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -470,8 +507,8 @@ module kg_corr_nco
         pilot_secondary_q <= load_phase[c_pass_q.slot].pilot_secondary;
         data_secondary_q  <= load_phase[c_pass_q.slot].data_secondary;
       end else begin
-        pilot_secondary_q <= secondary_wrap(pilot_secondary_base, c_wraps_q, c_pilot_length_q);
-        data_secondary_q  <= secondary_wrap(data_secondary_base, c_wraps_q, c_data_length_q);
+        pilot_secondary_q <= pilot_secondary_next;
+        data_secondary_q  <= data_secondary_next;
       end
 
       cycles_high_q <= cycles_high_q + cycles_step_high + HALF'(c_cycles_carry_q);
