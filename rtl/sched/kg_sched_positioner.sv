@@ -94,7 +94,9 @@ module kg_sched_positioner
   // ==========================================================================
 
   // Restoring division of the magnitude, one quotient bit a cycle, then a
-  // fix-up step that rounds the quotient toward minus infinity.
+  // fix-up step that rounds the quotient toward minus infinity. A negative
+  // dividend is loaded inverted, as -s - 1, to keep a negate off the load.
+  // With q and r of -s - 1, the floor is -(q + 1) remainder L - 1 - r.
   logic signed [    DIV_W-1:0] dividend;
   logic        [DIVISOR_W-1:0] divisor;
   logic        [DIVISOR_W-1:0] divisor_q;
@@ -103,7 +105,7 @@ module kg_sched_positioner
   logic signed [    DIV_W-1:0] back_position_q;
   logic signed [    DIV_W-1:0] period_dividend_q;
   logic        [    MAG_W-1:0] magnitude_q;
-  logic        [  DIVISOR_W:0] remainder_q;
+  logic        [DIVISOR_W-1:0] remainder_q;
   logic        [    MAG_W-1:0] quotient_q;
   logic                        negative_q;
   logic        [   STEP_W-1:0] step_q;
@@ -137,21 +139,18 @@ module kg_sched_positioner
     endcase
   end
 
-  assign remainder_shifted = {remainder_q[DIVISOR_W-1:0], magnitude_q[MAG_W-1]};
+  assign remainder_shifted = {remainder_q, magnitude_q[MAG_W-1]};
   // The divisor is registered with the magnitude, to keep the operation
   // select off the subtractor
   assign remainder_fits    = remainder_shifted >= {1'b0, divisor_q};
 
   always_comb begin
-    if (negative_q && remainder_q != '0) begin
-      quotient_floor  = -DIV_W'(quotient_q) - DIV_W'(1);
-      remainder_floor = divisor_q - remainder_q[DIVISOR_W-1:0];
-    end else if (negative_q) begin
-      quotient_floor  = -DIV_W'(quotient_q);
-      remainder_floor = '0;
+    if (negative_q) begin
+      quotient_floor  = ~DIV_W'(quotient_q);
+      remainder_floor = divisor_q + ~remainder_q;
     end else begin
       quotient_floor  = DIV_W'(quotient_q);
-      remainder_floor = remainder_q[DIVISOR_W-1:0];
+      remainder_floor = remainder_q;
     end
   end
 
@@ -294,13 +293,14 @@ module kg_sched_positioner
       if (step_q == '0) begin
         negative_q  <= dividend[DIV_W-1];
         divisor_q   <= divisor;
-        magnitude_q <= dividend[DIV_W-1] ? MAG_W'(-dividend) : MAG_W'(dividend);
+        magnitude_q <= dividend[DIV_W-1] ? MAG_W'(~dividend) : MAG_W'(dividend);
         remainder_q <= '0;
         quotient_q  <= '0;
       end else begin
         magnitude_q <= {magnitude_q[MAG_W-2:0], 1'b0};
-        quotient_q  <= {quotient_q[MAG_W-2:0], remainder_fits};
-        remainder_q <= remainder_fits ? remainder_shifted - {1'b0, divisor_q} : remainder_shifted;
+        quotient_q <= {quotient_q[MAG_W-2:0], remainder_fits};
+        remainder_q <= remainder_fits ? DIVISOR_W'(remainder_shifted - {1'b0, divisor_q})
+                                      : remainder_shifted[DIVISOR_W-1:0];
       end
       step_q <= step_q + 1'b1;
     end
