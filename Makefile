@@ -66,7 +66,7 @@ check_lists = for list in $(1); do \
 top_present = [ -f $(TOP_SOURCE) ]
 top_absent_note = echo "$(TOP_SOURCE) is not present: $(1) of $(TOP) not run"
 
-.PHONY: all lint test elab synth synth-unit model pnr pnr-unit mutants clean
+.PHONY: all lint test elab synth synth-unit model pnr pnr-unit mutants ci clean
 all: lint test elab
 
 # ============================================================================
@@ -438,6 +438,25 @@ FORMAL_FIRST   := kg_loop
 formal:
 	@FORMAL_DIR=$(FORMAL_DIR) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(NPROC) \
 	FORMAL_FIRST='$(FORMAL_FIRST)' formal/run_proofs.sh
+
+# ============================================================================
+# Continuous integration
+# ============================================================================
+
+# The proofs are mostly a few long single-threaded tasks, so they run on two
+# jobs beside the other targets instead of after them. Every target runs to
+# its end, and ci fails if any of them failed.
+CI_FORMAL_JOBS := 2
+
+ci:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal NPROC=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & \
+	formal_pid=$$!; \
+	$(MAKE) --no-print-directory -k lint test elab coverage mutants; rest=$$?; \
+	wait $$formal_pid; proofs=$$?; \
+	echo "formal (log in $(BUILD)/ci_formal.log):"; tail -n 30 $(BUILD)/ci_formal.log; \
+	if [ $$rest -ne 0 ] || [ $$proofs -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
+	echo "ci: passed"
 
 clean:
 	rm -rf $(BUILD)

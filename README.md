@@ -62,8 +62,11 @@ The following table gives the state of each part of the block.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make ci
 ```
+
+It runs `make lint test elab coverage mutants`, with `make formal` on two
+jobs beside them, and fails if any of them fails.
 
 | Target | What it runs |
 |--------|--------------|
@@ -71,10 +74,10 @@ make lint test elab mutants
 | `make test` | Every unit and top-level test in `dv/tests.tsv`, `dv/unit/*/tests.tsv` and `dv/top/tests.tsv`, on fixed seeds with assertions on |
 | `make elab` | The elaboration check for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | The joined rows of `dv/mutants/mutants.tsv`, deliberate one-line faults run on copies |
-| `make coverage` | Unit rows and the short top-level rows under Verilator with line and branch coverage, figures per unit against 90% and the test plan's cover points (outside CI) |
-| `make formal` | SymbiYosys proofs at small sizes (outside CI) |
+| `make coverage` | Unit rows and the short top-level rows under Verilator with line and branch coverage, figures per unit against 90% and the test plan's cover points |
+| `make formal` | SymbiYosys proofs at small sizes |
 | `make synth` | Synthesis of the default build at 575 MHz on the ASAP7 slow corner (outside CI) |
-| `make pnr` | Synthesis, layout and equivalence of the layout build: 32 channels, one engine, 4,096 points (outside CI) |
+| `make pnr` | Synthesis, layout and equivalence of every unit of the layout build (32 channels, one engine, 4,096 points), unit by unit (outside CI) |
 
 The tools that run each step, their versions and their options are in
 `tools/README.rst`. The C reference models are in `dv/model/`.
@@ -101,91 +104,128 @@ that produced it.
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`, `top_notch_*`) |
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
-| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most without a slew (0 when the end is group-aligned), 19 with a slew | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +1 ps (897,863 cells), on the loop filter's frequency sum | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -152 ps, on the time unit's pending-channel compare | `make synth` (same run) |
-| Sample-path reset and restart clears, netlist as written | 0 ps or more | not read from this run | `make synth` |
-| Layout build after global routing, setup and hold (slow and fast corner) | 0 ps or more | +62.1 ps setup, +4.4 ps hold, on this tree before the last time, replica, CORDIC, filter and peak changes | `make pnr` |
-| Layout build, router DRC violations | 0 | 49 left at the end of detailed routing, on the same tree (2,306 before the pin-centring script) | `make pnr` |
-| Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | every proof passed in its last run, which was before the last loop and acquisition changes; the loop proof is bounded at depth 112 | `make formal` (outside CI) |
-| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.6% branches overall); 3 cover points missed, 15 listed as unmet | `make coverage` (outside CI) |
+| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew (0 without a slew when the end is group-aligned); with a memory code, up to 6 on a primary code wrap (known failure) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`) |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +20 ps (964,036 cells), on the replica window's chip source | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -29.7 ps, on the L1/E1 requantizer's high part | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (`top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered), on the tree before the last reset and timing changes | `make gates` |
+| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 12 of 13 units pass; `kg_acq` fails (table below) | `make pnr` |
+| Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
+| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.0% lines, 97.2% branches overall); 49 of 54 cover points hit, 5 unmet as listed | `make coverage` |
+
+`make pnr` takes the layout build unit by unit. Each unit is synthesized
+alone against `syn/unit.sdc` and laid out from `syn/config.mk`, and its
+routed netlist is compared with its RTL. The whole build (719,318 cells)
+was too large for one equivalence job. The top level's own logic, the OR
+of the two load starts and the multiplexer of their settings, is not laid
+out or compared on its own, and the rest of `kg_top` is wiring. The last
+run gave the results in the following table, with slack in picoseconds.
+Each unit was taken from the tree as it stood when its run started, which
+was while other changes were being made.
+
+| Unit | Cells | Setup, slow | Setup, fast | Hold, slow | Hold, fast | DRC | Routed netlist against the RTL | Result |
+|------|------:|------:|------:|------:|------:|----:|------|------|
+| `kg_ingest` | 15,191 | +379.3 | +774.6 | +58.5 | +21.7 | 0 | equivalent | pass |
+| `kg_dfe` | 14,313 | +385.0 | +920.4 | +52.7 | +23.5 | 0 | equivalent | pass |
+| `kg_mitig` | 59,372 | +60.8 | +410.5 | +44.1 | +17.3 | 0 | equivalent | pass |
+| `kg_ring` | 3,624 | +491.1 | +544.1 | +49.4 | +12.6 | 0 | equivalent | pass |
+| `kg_regs` | 32,781 | +627.4 | +831.6 | +37.6 | +7.0 | 0 | equivalent | pass |
+| `kg_dma` | 21,731 | +245.8 | +432.6 | +21.6 | +12.7 | 0 | equivalent | pass |
+| `kg_cmdq` | 26,281 | +491.4 | +833.8 | +58.0 | +11.5 | 0 | equivalent | pass |
+| `kg_sched` | 73,681 | +274.9 | +427.3 | +6.5 | +10.6 | 0 | equivalent | pass |
+| `kg_loop` | 56,695 | +175.9 | +376.0 | +26.5 | +9.4 | 0 | equivalent | pass |
+| `kg_codemem` | 2,459 | +417.8 | +516.3 | +63.6 | +16.0 | 0 | equivalent | pass |
+| `kg_corr` | 119,816 | +52.7 | +314.8 | +29.9 | +18.7 | 0 | equivalent | pass |
+| `kg_acq` | 309,249 | +80.8 after global routing | | | | 2,907 after five passes | not run | fail |
+| `kg_time` | 25,832 | +274.5 | +680.1 | +30.1 | +16.1 | 0 | equivalent | pass |
 
 ## Known issues
 
-- Coverage and formal proofs are not in CI yet, although every unit runs
-  at the top level. `make coverage` now builds the top-level testbench
-  (its tasks are kept out of line) and runs 11 short top rows with the unit
-  rows. In its last run every unit, the ring and the top reached 90% of
-  lines and branches (98.3% and 97.6% overall), but the target failed on
-  three cover points of the test plan that were missed
-  (`c_retire_with_entries`, `c_back_to_back`, `c_abort_search`), and 15
-  cover points are listed as unmet with their reasons, 14 of them not yet
-  written. That run took 40 minutes on a loaded machine, and CI with
-  coverage and formal is estimated at 36 minutes on 8 cores. `make formal`
-  was not rerun on this tree; the loop proof is bounded at depth 112.
-- `make synth` of the whole top (897,863 cells) meets 575 MHz by 1 ps
-  by the layout estimate with clock trees, on the loop filter's frequency
-  sum, and the netlist as written misses by 152 ps. The worst paths as
-  written are the time unit's pending-channel compare (-152 ps), the loop
-  filter's aiding sum (-145) and rounding (-139), the loop's noise sum
-  (-129), the CORDIC (-124), and the scheduler's dispatch and window read
-  (-108, -105). Each unit synthesized alone met both measures (time +54,
-  scheduler +38, notch +55, engine with replica +26 ps as written), except
-  the acquisition engine (-74 ps, in the capture block counter), and the
-  loop, whose last two changes were not synthesized together. Results of
-  nearly the same RTL moved by up to 150 ps between runs, because synthesis
-  trades spare time for area, so these margins are not stable. The reset
-  and timebase-restart clears were not given registered fan-out trees.
-  Unit synthesis has no make target, and the unit constraints used are not
-  in the tree.
-- `make pnr` does not pass on this tree. Detailed routing failed at the pin
-  edges of the acquisition's 128 x 64 register-file macros, whose power
-  rails end within the wide-metal spacing of the pins. A post-placement
-  script (`syn/macro_pins.tcl`) now centres the pins between the tracks
-  above; a detail-route-only run on the globally routed layout build then
-  ended with no violation (a control run without the move left 1,324). A
-  full `make pnr` with it, on this tree before the last time, replica,
-  CORDIC, filter and peak changes (719,318 cells), met setup (+62.1 ps)
-  and hold (+4.4 ps) after global routing, and detailed routing ended with
-  49 violations (shorts and spacing, near the top-right corner of the core,
-  where the macro placer put macros at the die edge). The fill step then
-  stopped on a full disk, so there is no final timing report. The routed
-  netlist's equivalence was not checked, and the equivalence job on the
-  synthesized layout netlist gave no answer within 6 GB and 9 GB of
-  memory, so no proof of equality exists for this tree. The flow writes a
-  flat netlist, so the proof cannot yet be split by unit. The gate-level
-  runs (one top-level test on the synthesized netlist, reset from unknown
-  values) have not been run.
-- The epoch split costs one cycle without a slew, but 19 with one
-  (`corr_split_slew_l8`, a known failure). The cycles are spent in the
-  replica window, which reloads and refills 32 chips after the boundary
-  pass, and in a separate pass that advances the code by the slew's
-  fraction. A second window per slot, filled at the slewed tail while the
-  job is prepared, would remove them.
-- A START refused by the configuration checks is compared with the TIC
-  sample of the channel's previous band, because the scheduler's band
-  register is written only when a channel starts. A TIC set more than 64
-  cycles before such a refusal, while the START waits behind others, can
-  then give a 'not latched' record where the channel was not pending, or
-  none where it was. This was found by reading traces of
-  `top_channel_g1_min_epoch`, and no test covers it.
+- Five cover points of the test plan are unmet, each listed with its
+  reason in `doc/verification.rst`: `c_abort_search` (an abort with a
+  transform frame left open) and `c_slot_overwritten` (the engine's
+  end-of-block slot check failing) are written but reached by no row,
+  `cg_tic` hits 24 of 35 bins and `cg_reset_phase` 5 of 6, and `cg_slew` is
+  not written. Several points were redefined where the design makes the
+  planned event impossible (ingest `c_min_spacing`, `c_read_behind_load`,
+  `cg_acq_job` with 63 bins). The scheduler's `c_window_edge` binds to
+  internal signals of `kg_sched_dispatch`, so a rename there breaks the
+  coverage build. Coverage runs 11 short top rows; the other 73 top rows,
+  43 rows of further parameter sets and the model rows are not counted.
+  The loop proof is bounded at depth 112.
+- `make synth` of the whole top (964,036 cells) meets 575 MHz by 20 ps by
+  the layout estimate, on the replica window's chip source, and misses by
+  29.7 ps in the netlist as written. The worst paths as written are the
+  L1/E1 requantizer's high part (-29.7 ps), the scheduler's window read
+  data (-28.7) and the loop CORDIC's normalization (-27.0). A run earlier
+  in the day missed by 172 ps, on the loop's intake lock lookup, the engine
+  NCO's secondary index and the positioner's magnitude, which were then
+  retimed. Alone (`make synth-unit`), the loop had +114 ps as written, the
+  engine with the replica +76, the scheduler +57 to +122, the time unit +90
+  and the acquisition engine -47 ps (+11 by the estimate). Results of
+  nearly the same RTL moved by 100 to 200 ps between runs, because
+  synthesis trades spare time for area, so these margins are not stable.
+  The acquisition engine, the mitigation (restart to 1,071 endpoints), the
+  loop, the scheduler and the time unit take their clears through
+  registered trees (`kg_clear_tree`). The front end, ingest, rings and DMA
+  do not, because their first sample or response can arrive in the
+  restart or reset cycle, and the DMA's FIFO storage still sees the reset
+  through its push term.
+- `make pnr` does not pass on this tree. In its last run 12 of the 13
+  units passed. The acquisition engine (309,249 cells, taken whole at its
+  smallest FFT size of 4,096 points) met setup after global routing
+  (+80.8 ps), but detailed routing still had 2,907 violations after five
+  passes, and the run was ended there. Nearly all of them lie at the pin
+  edges of the 128 x 64 register-file macros, so the pin-centring script
+  (`syn/macro_pins.tcl`) does not clear them in a full run. That unit has
+  no final timing and no equivalence result, and the equivalence job on
+  its synthesized netlist ran out of a 5 GB budget within a minute, so
+  it will have to be taken in parts. The ports of a unit are timed
+  against a virtual clock that follows the unit's own clock tree, but
+  with one latency for both corners, so outputs are padded at the fast
+  corner for the spread between the corners. The register block failed
+  hold by 63.1 ps on a die sized for its pins at every second track, whose
+  tree spread 214 to 389 ps, and passed once its pins took every track on
+  a smaller die. The fast-corner cell library has no A-to-Y arc on some
+  XOR2 and XNOR2 cells, which the timer passes by, so paths through those
+  arcs are not timed at that corner. The top level's own glue, the OR of
+  the two load starts and the multiplexer of their settings, is neither
+  laid out nor compared.
+- `make gates` runs the synthesized netlist of the layout build, not the
+  routed one, without delays, and only one top-level test
+  (`top_register_map`). Its reset check starts both resets together from
+  power-up. A run of it found the command queue using unwritten RAM words
+  and unreset registers in its control path, now fixed and asserted known
+  by the queue's checker, and a START reading the configuration of a
+  channel never written since reset, which the specification now forbids
+  (section 4.2). In an RTL run of the same testbench, data registers of
+  the time unit, DMA, rings, registers and mitigation, and the time unit's
+  event FIFO Gray pointer until its link handshake, stay unknown after
+  reset; they were judged data under reset valid flags by their names and
+  not reviewed one by one.
+- With memory codes, an epoch end on a primary code wrap costs up to 6
+  engine cycles, and up to 2 with a slew, against one
+  (`corr_split_slew_memory_l8`, a known failure). The end of the code
+  period and a code base that is not word-aligned give two short reads of
+  the code memory in a row. The second replica window per job slot, which
+  brought the split with a slew from 19 cycles to one, grew the engine and
+  replica by about 22% in area, and doubles the window fill reads of a
+  slewed memory-code job, which was not measured against the code
+  memory's load share. Every job's preparation now waits for the reduction
+  of the slewed secondary index, up to about 7 cycles when the epoch end is
+  far, which the occupancy rows include but no row measures alone.
 - The C/N0 estimator of section 6.6 is biased away from the set value in
   double precision as well as in the hardware (`top_loop_cn0_steps` reads
   45 dB-Hz for a set 27, double precision 44.87; `top_loop_pull_in` reads
   57 for a set 60, double precision 56.66). With the shorter window shift
   the fixed-point result is within 1.69 dB of double precision over 160
-  windows (`loop_cn0_low`). Saturation of the loop's frequency-rate
-  accumulator `a` is reached by no test.
-- The loop filter lost the carry of its code sum's low half when code,
-  aiding and rounding summed past 2^26, which gave a code rate 0x400 low at
-  the largest rate (3 of 600,000 random filter jobs in a comparison outside
-  the test suite). The carry-split filter keeps it, but no directed test
-  covers the case.
+  windows (`loop_cn0_low`).
 - Commands naming the epoch after the one in progress are always LATE,
   because the commands of epoch x are staged when the channel begins x - 1,
   as section 5.3 allows. Commands two epochs ahead come back APPLIED
   (`top_channel_near_commands`), which reads `CH_EPOCH` while the channels
-  are stalled to know the epoch in progress.
+  are stalled to know the epoch in progress. STARTs are taken one at a
+  time, and each can wait about 1,030 core cycles for its code position
+  (section 4.7), so a START pushed behind others waits for theirs.
 - The spectrum of a code at two samples a chip and 16,384 points keeps only
   5 to 6 bits after the training frame, and detection was scored at four
   samples a chip and 4,096 points. A constant code can saturate the second
@@ -212,10 +252,8 @@ that produced it.
   range argued in a comment, not proved. The scheduler's side reads of the
   channel window are now granted a cycle later and block picks for two
   cycles.
-- The replica generator has no checker module, so the new one-hot read
-  select is not checked against its read index, and its retiming was
-  checked by the tests only, not by an equivalence run against the previous
-  RTL. A shift of a one-bit value by the slot number into the per-slot
+- The replica's retiming was checked by the tests and its checkers only,
+  not by an equivalence run against the previous RTL. A shift of a one-bit value by the slot number into the per-slot
   strobe register gave wrong results in the simulator and was written as a
   loop instead; the cause was not found.
 - The acquisition's per-group RAM access logic is written out in the
