@@ -408,8 +408,8 @@ that fails the run. The runner stops a run after 1,200 s of wall-clock time
 (``TEST_TIMEOUT``) and reports TIMEOUT, and reports a run that does not
 compile as BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays
 in the table and does not fail ``make test``. One row is marked so today,
-``corr_split_slew_l8``, because an epoch end with a slew costs the engine 19
-cycles against one.
+``corr_split_slew_memory_l8``, because with a memory code an epoch end on a
+primary code wrap costs the engine up to 6 cycles against one.
 
 1.7 Mutants
 -----------
@@ -784,13 +784,13 @@ The runs are described in the following table.
        ``BUILD`` and a write and read-back of ``SCRATCH`` follow. Before the
        first clock edge at least one control output must be unknown, which
        shows that the run started from unknown values.
-   * - Reset and command pushes (known failure)
+   * - Reset and command pushes
      - ``tb_gates_reset`` with ``+commands``, seed 1
-     - The checks of the reset run, with three commands pushed after the
-       register accesses (a START and two CODE_RATE commands for channel 5,
-       which wait in the queue). Each push must be answered with OKAY,
-       since the queue is not full. The target prints the result of this
-       run and does not fail on it.
+     - The checks of the reset run, with every window word of channel 5
+       written and three commands pushed after the register accesses (a
+       START and two CODE_RATE commands for channel 5, which wait in the
+       queue). Each push must be answered with OKAY, since the queue is not
+       full.
 
 The control outputs are the AXI4-Lite ready, valid and response signals,
 the AXI4 manager valid and ready signals with every AW and AR field other
@@ -821,24 +821,26 @@ shared machine, are given in the following table. The whole target took
        releases.
      - 11 s
    * - Reset and command pushes
-     - Failed, a known failure. The first push was answered with OKAY. On
+     - Failed on that netlist. The first push was answered with OKAY. On
        the second, ``s_axil_bvalid``, ``s_axil_bresp`` and ``s_axil_rresp``
        became unknown in core cycle 94 and stayed unknown.
      - 10 s
 
-The command-push failure also occurs when every register of the netlist
-starts from a random known value instead of x, so its unknown value comes
-from elsewhere, such as the read data that the RAM macro models drive as x
-after a write or an idle cycle. The RTL with the same testbench answers the
-three pushes with OKAY. Whether the netlist depends on an undefined macro
-read or the x is pessimism of the cell models has not been traced.
+The command-push failure had two causes. The command queue read channel
+records and FIFO words that had never been written, and kept pipeline
+registers without a reset, in its control path. The simulator's RTL run
+hid this by taking the else branch of an unknown condition. That was fixed,
+and the queue's checker now asserts its control signals known. The second
+cause was the testbench pushing a START for a channel whose configuration
+it had never written, which the specification now forbids (section 4.2);
+the testbench writes the window first. On a netlist synthesized after the
+fix, ``make gates-sim`` passed all three runs, the command pushes in 7 s.
 
 Two further rows of ``dv/top/tests.tsv`` were run by hand on an earlier
 netlist of the same build, outside the target. ``top_sample_stats`` passed
 after about 36 minutes. ``top_resets`` failed on the tb_top assertion of
-known control outputs, because ``s_axil_bvalid`` became unknown at the
-second command push of the test and the subordinate answered no later
-write. The RTL row passes on the same parameters.
+known control outputs, for the same command-queue cause. It was not rerun
+on a later netlist.
 
 2 Test plan
 ===========
@@ -1876,7 +1878,8 @@ that row has measured it, from the row's log.
 
 The following is not covered by any test today.
 
-* ``corr_split_slew_l8`` is a known failure (section 1.6).
+* ``corr_split_slew_memory_l8`` is a known failure: with a memory code, an
+  epoch end on a primary code wrap costs up to 6 engine cycles.
 * Both waivers of the mutant table are used.
 * The tests named as planned in section 2, among them the wait of a channel
   on an incomplete block, a push of a failing command to a full queue at the

@@ -245,6 +245,29 @@ was while other changes were being made.
   assertions `a_pending_active` and `a_skip_after_block` in simulation only,
   not proved, and the skip of a late starter was seen once in the top tests.
   A refused START leaves active one cycle before its stop is applied.
+  `a_pending_active` is off in both cycles of a timebase restart, the
+  dispatch's valid-holds property excludes the restart cycle, and the FIFO
+  and accumulator-start checkers take an unknown reset (a register copy
+  before its first clock edge) as asserted. The two-entry buffers that
+  replaced FIFOs in the dump queue and the time unit's record merge have no
+  assertions of their own beyond the order and record checkers. The
+  carry-free epoch and block compares of the dispatch and the PPS edge were
+  checked exhaustively at small widths outside the test suite only.
+- The retiming added a cycle to the scheduler's dispatch decision, ring
+  view, START acceptance, write-back and dump turns, loop configuration
+  copy, status counters and window epoch reads, and to the time unit's TIC
+  set, restart and PPS commands. Only the occupancy and channel rows
+  measure their sum. The acquisition engine now loses a START, ABORT or raw
+  sample given in the first cycle after its reset ends, which firmware
+  cannot cause, and takes an ABORT or restart a cycle later. The loop's
+  status can show old values in the first cycle after a one-cycle reset,
+  before any register read can reach it.
+- `top_random_mix` reached no overrun on its seeds, mixes in no timebase
+  restart or TIC, and does not check the loop's code and carrier rate
+  registers; a variant with an error response on a ring is not written.
+  The channel model cannot follow a LATE answer to a STOP that names the
+  start epoch, and finds outcomes by tag, so no test reuses a tag on a
+  channel after a restart.
 - Several values of the engine's job (the TIC test, sample indices, the
   slot-check limit) are registered during job preparation and must settle
   before the window fill ends, which is argued from the design and checked
@@ -272,6 +295,9 @@ was while other changes were being made.
   others the scheduler testbench's merge reference beside
   `kg_sched_merge.sv` and the acquisition control testbench beside
   `kg_acq.sv`. Where a reference repeats the design it is not independent,
-  and those checks are weaker than they look.
-- `kg_cmdq.sv` holds 601 and `kg_regs.sv` 613 lines of logic, at the house
-  limit of about 600.
+  and those checks are weaker than they look. The gate-level testbenches
+  repeat the top-level testbench's port list and instantiation of
+  `kg_top`.
+- `kg_sched.sv` holds 627, `kg_cmdq.sv` 622 and `kg_regs.sv` 613 lines of
+  logic, just past the house limit of about 600, after the resets and
+  retiming added to the first two.
