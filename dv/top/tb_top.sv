@@ -72,78 +72,7 @@ module tb_top;
   // Design
   // ==========================================================================
 
-  logic [            3:0] adc_l1_i;
-  logic [            3:0] adc_l1_q;
-  logic [            3:0] adc_l5;
-  logic [            7:0] agc_l1_gain;
-  logic [            7:0] agc_l5_gain;
-  logic                   event_in = 1'b0;
-  logic                   pps_out;
-  logic [           31:0] pps_qerr;
-  logic                   pps_qerr_valid;
-
-  logic                   s_axil_awvalid;
-  logic                   s_axil_awready;
-  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic [            2:0] s_axil_awprot;
-  logic                   s_axil_wvalid;
-  logic                   s_axil_wready;
-  logic [AXIL_DATA_W-1:0] s_axil_wdata;
-  logic [            3:0] s_axil_wstrb;
-  logic                   s_axil_bvalid;
-  logic                   s_axil_bready;
-  logic [            1:0] s_axil_bresp;
-  logic                   s_axil_arvalid;
-  logic                   s_axil_arready;
-  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic [            2:0] s_axil_arprot;
-  logic                   s_axil_rvalid;
-  logic                   s_axil_rready;
-  logic [AXIL_DATA_W-1:0] s_axil_rdata;
-  logic [            1:0] s_axil_rresp;
-
-  logic                   m_axi_awvalid;
-  logic                   m_axi_awready;
-  logic [   AXI_ID_W-1:0] m_axi_awid;
-  logic [ AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic [            7:0] m_axi_awlen;
-  logic [            2:0] m_axi_awsize;
-  logic [            1:0] m_axi_awburst;
-  logic                   m_axi_awlock;
-  logic [            3:0] m_axi_awcache;
-  logic [            2:0] m_axi_awprot;
-  logic [            3:0] m_axi_awqos;
-  logic                   m_axi_wvalid;
-  logic                   m_axi_wready;
-  logic [ AXI_DATA_W-1:0] m_axi_wdata;
-  logic [           15:0] m_axi_wstrb;
-  logic                   m_axi_wlast;
-  logic                   m_axi_bvalid;
-  logic                   m_axi_bready;
-  logic [   AXI_ID_W-1:0] m_axi_bid;
-  logic [            1:0] m_axi_bresp;
-  logic                   m_axi_arvalid;
-  logic                   m_axi_arready;
-  logic [   AXI_ID_W-1:0] m_axi_arid;
-  logic [ AXI_ADDR_W-1:0] m_axi_araddr;
-  logic [            7:0] m_axi_arlen;
-  logic [            2:0] m_axi_arsize;
-  logic [            1:0] m_axi_arburst;
-  logic                   m_axi_arlock;
-  logic [            3:0] m_axi_arcache;
-  logic [            2:0] m_axi_arprot;
-  logic [            3:0] m_axi_arqos;
-  logic                   m_axi_rvalid;
-  logic                   m_axi_rready;
-  logic [   AXI_ID_W-1:0] m_axi_rid;
-  logic [ AXI_DATA_W-1:0] m_axi_rdata;
-  logic [            1:0] m_axi_rresp;
-  logic                   m_axi_rlast;
-
-  logic                   irq_ring;
-  logic                   irq_acq;
-  logic                   irq_time;
-  logic                   irq_error;
+  `include "tb_top_signals.svh"
 
   kg_top #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -151,79 +80,7 @@ module tb_top;
       .NUM_LANES     (NUM_LANES),
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_dut (
-      .adc_clk       (adc_clk),
-      .adc_rst_n     (adc_rst_n),
-      .core_clk      (core_clk),
-      .core_rst_n    (core_rst_n),
-      .adc_l1_i      (adc_l1_i),
-      .adc_l1_q      (adc_l1_q),
-      .adc_l5        (adc_l5),
-      .agc_l1_gain   (agc_l1_gain),
-      .agc_l5_gain   (agc_l5_gain),
-      .event_in      (event_in),
-      .pps_out       (pps_out),
-      .pps_qerr      (pps_qerr),
-      .pps_qerr_valid(pps_qerr_valid),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awqos   (m_axi_awqos),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arlock  (m_axi_arlock),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_arqos   (m_axi_arqos),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .irq_ring      (irq_ring),
-      .irq_acq       (irq_acq),
-      .irq_time      (irq_time),
-      .irq_error     (irq_error)
+      `include "tb_top_connections.svh"
   );
 
   // ==========================================================================
@@ -484,6 +341,9 @@ module tb_top;
   `include "top_notch_pair.svh"
   `include "top_notch_pulsed.svh"
   `include "top_random_mix.svh"
+  `include "top_random_mix_overrun.svh"
+  `include "top_random_mix_tic.svh"
+  `include "top_random_mix_ring_error.svh"
 
   function automatic int unsigned total_errors();
     return test_errors + u_axil.errors + u_memory.protocol_errors + u_monitor.errors;
@@ -553,6 +413,9 @@ module tb_top;
       "top_notch_pulsed": test_notch_pulsed();
       "top_random_mix": test_random_mix(1'b0);
       "top_random_mix_reset": test_random_mix(1'b1);
+      "top_random_mix_overrun": test_random_mix_overrun();
+      "top_random_mix_tic": test_random_mix_tic();
+      "top_random_mix_ring_error": test_random_mix_ring_error();
       default: begin
         if (!is_loop_test(test_name)) $fatal(1, "tb_top: no test named %s", test_name);
         run_loop_test(test_name);

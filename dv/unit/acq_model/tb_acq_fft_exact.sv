@@ -12,106 +12,11 @@ module tb_acq_fft_exact;
   localparam int LOG2_MAX = $clog2(FFT_MAX_POINTS);
   localparam int SLOTS = 8;
   localparam int CYCLE_BUDGET = 4_000_000;
+  localparam int ERRORS_SHOWN = 40;
+  localparam string TB_NAME = "tb_acq_fft_exact";
   localparam int MISMATCHES_SHOWN = 8;
 
-  // ==========================================================================
-  // Clock, reset and watchdog
-  // ==========================================================================
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #1 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_BUDGET) begin
-      $display("FAIL tb_acq_fft_exact: cycle budget of %0d spent (watchdog)", CYCLE_BUDGET);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 40) $error("%0d: %s", cycle, message);
-  endfunction
-
-  // ==========================================================================
-  // Transforms
-  // ==========================================================================
-
-  kg_if_acq_frame forward_in ();
-  kg_if_acq_frame forward_out ();
-  kg_if_acq_frame inverse_in ();
-  kg_if_acq_frame inverse_out ();
-
-  logic forward_idle;
-  logic inverse_idle;
-
-  localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
-
-  kg_acq_fft_forward #(
-      .FFT_MAX_POINTS(FFT_MAX_POINTS)
-  ) dut_forward (
-      .clk        (clk),
-      .group_rst_n({FFT_GROUPS{rst_n}}),
-      .group_clear('0),
-      .in         (forward_in),
-      .out        (forward_out),
-      .idle       (forward_idle)
-  );
-
-  kg_acq_fft_inverse #(
-      .FFT_MAX_POINTS(FFT_MAX_POINTS)
-  ) dut_inverse (
-      .clk        (clk),
-      .group_rst_n({FFT_GROUPS{rst_n}}),
-      .group_clear('0),
-      .in         (inverse_in),
-      .out        (inverse_out),
-      .idle       (inverse_idle)
-  );
-
-  // ==========================================================================
-  // Drivers
-  // ==========================================================================
-
-  typedef struct packed {
-    logic                       valid;
-    logic                       first;
-    logic                       last;
-    logic                       train;
-    logic [ACQ_SIZE_W-1:0]      size_log2;
-    logic [ACQ_FRAME_TAG_W-1:0] tag;
-    logic [ACQ_EXP_W-1:0]       exponent;
-    acq_pair_t sample;
-  } drive_t;
-
-  drive_t forward_drive = '0;
-  drive_t inverse_drive = '0;
-  bit     chain = 1'b0;
-
-  assign forward_in.valid     = forward_drive.valid;
-  assign forward_in.first     = forward_drive.first;
-  assign forward_in.last      = forward_drive.last;
-  assign forward_in.train     = forward_drive.train;
-  assign forward_in.size_log2 = forward_drive.size_log2;
-  assign forward_in.tag       = forward_drive.tag;
-  assign forward_in.exponent  = forward_drive.exponent;
-  assign forward_in.saturated = 1'b0;
-  assign forward_in.sample    = forward_drive.sample;
-
-  assign inverse_in.valid     = chain ? forward_out.valid : inverse_drive.valid;
-  assign inverse_in.first     = chain ? forward_out.first : inverse_drive.first;
-  assign inverse_in.last      = chain ? forward_out.last : inverse_drive.last;
-  assign inverse_in.train     = chain ? forward_out.train : inverse_drive.train;
-  assign inverse_in.size_log2 = chain ? forward_out.size_log2 : inverse_drive.size_log2;
-  assign inverse_in.tag       = chain ? forward_out.tag : inverse_drive.tag;
-  assign inverse_in.exponent  = chain ? forward_out.exponent : inverse_drive.exponent;
-  assign inverse_in.saturated = chain ? forward_out.saturated : 1'b0;
-  assign inverse_in.sample    = chain ? forward_out.sample : inverse_drive.sample;
+  `include "tb_acq_fft_common.svh"
 
   // ==========================================================================
   // Frames in flight
@@ -135,15 +40,6 @@ module tb_acq_fft_exact;
   int     next_slot      [2] = '{0, 0};
   int     next_tag = 0;
 
-  int     size_log2 = 10;
-
-  function automatic int reverse_bits(input int value, input int width);
-    int result = 0;
-    for (int b = 0; b < width; b++) begin
-      if (value[b]) result |= 1 << (width - 1 - b);
-    end
-    return result;
-  endfunction
 
   function automatic int clip(input real value);
     if (value > real'(ACQ_DATA_MAX)) return ACQ_DATA_MAX;
@@ -400,17 +296,9 @@ module tb_acq_fft_exact;
   // Sequence
   // ==========================================================================
 
-  task automatic wait_idle();
-    int limit = cycle + 4 * (1 << size_log2) + 2000;
-    do begin
-      @(negedge clk);
-      if (cycle > limit) begin
-        fail("transforms did not empty");
-        return;
-      end
-    end while (!(forward_idle && inverse_idle && expected[0].size() == 0 &&
-                 expected[1].size() == 0 && !forward_out.valid && !inverse_out.valid));
-  endtask
+  function automatic bit nothing_expected();
+    return expected[0].size() == 0 && expected[1].size() == 0;
+  endfunction
 
   // Input exponents up to 12 keep every output exponent far below 256
   function automatic int random_exponent();

@@ -12,29 +12,25 @@ module tb_async_fifo;
   localparam int RESETS_PER_SIDE = 6;
   localparam int CYCLE_LIMIT = 400000;
   localparam int STALL_LIMIT = 4000;
+  localparam string TB_NAME = "tb_async_fifo";
+  localparam logic [15:0] WORD_CHECK = 16'h5a3c;
 
   // ==========================================================================
   // Clocks
   // ==========================================================================
 
-  logic wr_clk = 1'b0;
-  logic rd_clk = 1'b0;
-  realtime wr_half_period;
-  realtime rd_half_period;
+  logic wr_clk;
+  logic rd_clk;
 
-  initial begin
-    wr_half_period = 1.0 + ($urandom_range(0, 6000) / 1000.0);
-    rd_half_period = 1.0 + ($urandom_range(0, 6000) / 1000.0);
-    $display("tb_async_fifo: write period %0.3f ns, read period %0.3f ns", 2 * wr_half_period,
-             2 * rd_half_period);
-    fork
-      forever #(wr_half_period) wr_clk = !wr_clk;
-      begin
-        #($urandom_range(0, 3000) / 1000.0);
-        forever #(rd_half_period) rd_clk = !rd_clk;
-      end
-    join_none
-  end
+  tb_cdc_clocks #(
+      .NAME                (TB_NAME),
+      .FIRST               ("write"),
+      .SECOND              ("read"),
+      .SHORTEST_HALF_PERIOD(1.0)
+  ) u_clocks (
+      .first_clk (wr_clk),
+      .second_clk(rd_clk)
+  );
 
   // ==========================================================================
   // Design under test
@@ -76,33 +72,15 @@ module tb_async_fifo;
   // A word may be lost only if it was still in the FIFO when a reset of
   // either side began, or was accepted while the read side was in reset or
   // shortly after either reset began, before the write side could see it.
-  typedef struct {
-    int unsigned seq_number;
-    bit          may_lose;
-  } entry_t;
+  `include "tb_cdc_words.svh"
 
-  entry_t      expected              [$];
-  realtime     lose_until = 0;
-  int unsigned accepted = 0;
-  int unsigned delivered = 0;
-  int unsigned dropped = 0;
-  int unsigned errors = 0;
   int unsigned next_sequence = 0;
   bit          traffic_on = 1'b1;
   int          wr_valid_percent = 70;
   int          rd_ready_percent = 70;
 
-  function automatic logic [WIDTH-1:0] word_of(input int unsigned seq_number);
-    return {seq_number[15:0], seq_number[15:0] ^ 16'h5a3c};
-  endfunction
-
   function automatic realtime loss_margin();
-    return 4 * rd_half_period + 12 * wr_half_period;
-  endfunction
-
-  function automatic void reset_started();
-    foreach (expected[index]) expected[index].may_lose = 1'b1;
-    if ($realtime + loss_margin() > lose_until) lose_until = $realtime + loss_margin();
+    return 4 * u_clocks.second_half_period + 12 * u_clocks.first_half_period;
   endfunction
 
   // ==========================================================================
@@ -140,24 +118,7 @@ module tb_async_fifo;
     rd_first_after_reset = rd_rst_n && !rd_rst_n_past;
     rd_rst_n_past = rd_rst_n;
     if (rd_valid && rd_ready) begin
-      int unsigned seq_number;
-      seq_number = int'(rd_data[31:16]);
-      if (rd_data[15:0] != (rd_data[31:16] ^ 16'h5a3c)) begin
-        $error("tb_async_fifo: corrupt word %h", rd_data);
-        errors++;
-      end
-      while (expected.size() != 0 && expected[0].seq_number[15:0] != seq_number[15:0] &&
-             expected[0].may_lose) begin
-        void'(expected.pop_front());
-        dropped++;
-      end
-      if (expected.size() == 0 || expected[0].seq_number[15:0] != seq_number[15:0]) begin
-        $error("tb_async_fifo: read word %0d out of order or unexpected", seq_number);
-        errors++;
-      end else begin
-        void'(expected.pop_front());
-        delivered++;
-      end
+      receive_word(rd_data);
       rd_idle_cycles = 0;
     end else begin
       rd_idle_cycles++;
@@ -253,23 +214,7 @@ module tb_async_fifo;
     repeat (50) @(posedge rd_clk);
     repeat (50) @(posedge wr_clk);
 
-    foreach (expected[index]) begin
-      if (!expected[index].may_lose) begin
-        $error("tb_async_fifo: word %0d never delivered", expected[index].seq_number);
-        errors++;
-      end
-    end
-    $display("tb_async_fifo: %0d accepted, %0d delivered, %0d dropped at resets, %0d + %0d resets",
-             accepted, delivered, dropped + expected.size(), wr_resets, rd_resets);
-    if (delivered < WORDS / 2) begin
-      $error("tb_async_fifo: only %0d words delivered", delivered);
-      errors++;
-    end
-    if (errors != 0) begin
-      $fatal(1, "tb_async_fifo: FAIL with %0d errors", errors);
-    end
-    $display("tb_async_fifo: PASS");
-    $finish;
+    finish_run(wr_resets, rd_resets);
   end
 
   // ==========================================================================

@@ -6,4 +6,6 @@ rtl/common/checkers/kg_fifo_checker.sv
 rtl/common/checkers/kg_async_fifo_checker.sv
 rtl/common/checkers/kg_cdc_handshake_checker.sv
 rtl/common/checkers/kg_common_binds.sv
++incdir+dv/unit/common
+dv/unit/common/tb_cdc_clocks.sv
 dv/unit/common/tb_cdc_handshake.sv

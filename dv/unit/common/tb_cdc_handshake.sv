@@ -11,29 +11,25 @@ module tb_cdc_handshake;
   localparam int RESETS_PER_SIDE = 8;
   localparam int CYCLE_LIMIT = 400000;
   localparam int STALL_LIMIT = 2000;
+  localparam string TB_NAME = "tb_cdc_handshake";
+  localparam logic [15:0] WORD_CHECK = 16'hc3a5;
 
   // ==========================================================================
   // Clocks
   // ==========================================================================
 
-  logic src_clk = 1'b0;
-  logic dst_clk = 1'b0;
-  realtime src_half_period;
-  realtime dst_half_period;
+  logic src_clk;
+  logic dst_clk;
 
-  initial begin
-    src_half_period = 0.8 + ($urandom_range(0, 6000) / 1000.0);
-    dst_half_period = 0.8 + ($urandom_range(0, 6000) / 1000.0);
-    $display("tb_cdc_handshake: source period %0.3f ns, destination period %0.3f ns",
-             2 * src_half_period, 2 * dst_half_period);
-    fork
-      forever #(src_half_period) src_clk = !src_clk;
-      begin
-        #($urandom_range(0, 3000) / 1000.0);
-        forever #(dst_half_period) dst_clk = !dst_clk;
-      end
-    join_none
-  end
+  tb_cdc_clocks #(
+      .NAME                (TB_NAME),
+      .FIRST               ("source"),
+      .SECOND              ("destination"),
+      .SHORTEST_HALF_PERIOD(0.8)
+  ) u_clocks (
+      .first_clk (src_clk),
+      .second_clk(dst_clk)
+  );
 
   // ==========================================================================
   // Design under test
@@ -68,32 +64,15 @@ module tb_cdc_handshake;
   // A word may be lost only if a reset of either side began while it was in
   // flight (from acceptance until the source is ready again), or if it was
   // accepted shortly after either reset began.
-  typedef struct {
-    int unsigned seq_number;
-    bit          may_lose;
-  } entry_t;
+  `include "tb_cdc_words.svh"
 
-  entry_t      expected               [$];
-  realtime     lose_until = 0;
-  int unsigned accepted = 0;
-  int unsigned delivered = 0;
-  int unsigned dropped = 0;
-  int unsigned errors = 0;
   int unsigned next_seq = 0;
   int          src_valid_percent = 60;
   bit          in_flight = 1'b0;
 
-  function automatic logic [WIDTH-1:0] word_of(input int unsigned seq_number);
-    return {seq_number[15:0], seq_number[15:0] ^ 16'hc3a5};
-  endfunction
-
   function automatic realtime loss_margin();
-    return 4 * src_half_period + 8 * dst_half_period + 4 * src_half_period;
-  endfunction
-
-  function automatic void reset_started();
-    foreach (expected[index]) expected[index].may_lose = 1'b1;
-    if ($realtime + loss_margin() > lose_until) lose_until = $realtime + loss_margin();
+    return 4 * u_clocks.first_half_period + 8 * u_clocks.second_half_period +
+        4 * u_clocks.first_half_period;
   endfunction
 
   // ==========================================================================
@@ -131,24 +110,7 @@ module tb_cdc_handshake;
 
   always @(posedge dst_clk) begin
     if (dst_valid) begin
-      int unsigned seq_number;
-      seq_number = int'(dst_data[31:16]);
-      if (dst_data[15:0] != (dst_data[31:16] ^ 16'hc3a5)) begin
-        $error("tb_cdc_handshake: corrupt word %h", dst_data);
-        errors++;
-      end
-      while (expected.size() != 0 && expected[0].seq_number[15:0] != seq_number[15:0] &&
-             expected[0].may_lose) begin
-        void'(expected.pop_front());
-        dropped++;
-      end
-      if (expected.size() == 0 || expected[0].seq_number[15:0] != seq_number[15:0]) begin
-        $error("tb_cdc_handshake: word %0d out of order, repeated or unexpected", seq_number);
-        errors++;
-      end else begin
-        void'(expected.pop_front());
-        delivered++;
-      end
+      receive_word(dst_data);
       dst_idle_cycles = 0;
     end else begin
       dst_idle_cycles++;
@@ -207,24 +169,7 @@ module tb_cdc_handshake;
     wait (src_ready);
     repeat (20) @(posedge dst_clk);
 
-    foreach (expected[index]) begin
-      if (!expected[index].may_lose) begin
-        $error("tb_cdc_handshake: word %0d never delivered", expected[index].seq_number);
-        errors++;
-      end
-    end
-    $display(
-        "tb_cdc_handshake: %0d accepted, %0d delivered, %0d dropped at resets, %0d + %0d resets",
-        accepted, delivered, dropped + expected.size(), src_resets, dst_resets);
-    if (delivered < WORDS / 2) begin
-      $error("tb_cdc_handshake: only %0d words delivered", delivered);
-      errors++;
-    end
-    if (errors != 0) begin
-      $fatal(1, "tb_cdc_handshake: FAIL with %0d errors", errors);
-    end
-    $display("tb_cdc_handshake: PASS");
-    $finish;
+    finish_run(src_resets, dst_resets);
   end
 
   // ==========================================================================

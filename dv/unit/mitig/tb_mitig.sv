@@ -4,39 +4,7 @@
 
 module tb_mitig;
   import kg_pkg::*;
-
-  // ==========================================================================
-  // C model
-  // ==========================================================================
-
-  import "DPI-C" function void kgm_mit_config(
-    input int band,
-    input int blank_enable,
-    input int blank_threshold,
-    input int blank_hold,
-    input int scale_adaptive,
-    input int scale,
-    input int scale_low,
-    input int scale_high
-  );
-  import "DPI-C" function void kgm_mit_restart();
-  import "DPI-C" function int kgm_mit_push(
-    input int band,
-    input longint unsigned index,
-    input shortint i,
-    input shortint q,
-    output byte i4,
-    output byte q4,
-    output byte blanked
-  );
-  import "DPI-C" function void kgm_mit_window(
-    input int band,
-    output int unsigned power_in,
-    output int unsigned power_out,
-    output int blank_count,
-    output int scale
-  );
-  import "DPI-C" function int kgm_mit_errors();
+  import kg_model_dpi::*;
 
   // ==========================================================================
   // Settings
@@ -59,14 +27,6 @@ module tb_mitig;
   } arrival_e;
 
   typedef struct {
-    index_t index;
-    logic   first;
-    byte    i4;
-    byte    q4;
-    byte    blanked;
-  } sample_record_t;
-
-  typedef struct {
     int unsigned power_in;
     int unsigned power_out;
     int          blank_count;
@@ -77,98 +37,9 @@ module tb_mitig;
   // Design under test
   // ==========================================================================
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  mitig_cfg_t                cfg;
-  mitig_status_t             status;
-  logic          [BANDS-1:0] window_done;
+  logic open_drive = 1'b0;
 
-  kg_if_timebase timebase ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) l1_in ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) g1_in ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) l5_in ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) l1_out ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) g1_out ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) l5_out ();
-
-  kg_mitig u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .status     (status),
-      .window_done(window_done),
-      .timebase   (timebase),
-      .l1_in      (l1_in),
-      .g1_in      (g1_in),
-      .l5_in      (l5_in),
-      .l1_out     (l1_out),
-      .g1_out     (g1_out),
-      .l5_out     (l5_out)
-  );
-
-  always #1 clk = ~clk;
-
-  // ==========================================================================
-  // Port views
-  // ==========================================================================
-
-  logic                    restart_drive = 1'b0;
-  logic                    open_drive = 1'b0;
-  logic        [BANDS-1:0] drive_valid = '0;
-  logic        [BANDS-1:0] drive_first = '0;
-  index_t                  drive_index          [BANDS];
-  logic signed [DFE_W-1:0] drive_i              [BANDS];
-  logic signed [DFE_W-1:0] drive_q              [BANDS];
-
-  assign timebase.restart     = restart_drive;
-  assign timebase.open        = open_drive;
-  assign timebase.first_count = '0;
-  assign timebase.count       = '0;
-
-  assign l1_in.valid          = drive_valid[BAND_L1];
-  assign l1_in.first          = drive_first[BAND_L1];
-  assign l1_in.index          = drive_index[BAND_L1];
-  assign l1_in.i              = drive_i[BAND_L1];
-  assign l1_in.q              = drive_q[BAND_L1];
-  assign l1_in.blanked        = 1'b0;
-  assign g1_in.valid          = drive_valid[BAND_G1];
-  assign g1_in.first          = drive_first[BAND_G1];
-  assign g1_in.index          = drive_index[BAND_G1];
-  assign g1_in.i              = drive_i[BAND_G1];
-  assign g1_in.q              = drive_q[BAND_G1];
-  assign g1_in.blanked        = 1'b0;
-  assign l5_in.valid          = drive_valid[BAND_L5];
-  assign l5_in.first          = drive_first[BAND_L5];
-  assign l5_in.index          = drive_index[BAND_L5];
-  assign l5_in.i              = drive_i[BAND_L5];
-  assign l5_in.q              = drive_q[BAND_L5];
-  assign l5_in.blanked        = 1'b0;
-
-  logic        [ BANDS-1:0] out_valid;
-  logic        [ BANDS-1:0] out_first;
-  logic        [ BANDS-1:0] out_blanked;
-  index_t                   out_index   [BANDS];
-  logic signed [CODE_W-1:0] out_i       [BANDS];
-  logic signed [CODE_W-1:0] out_q       [BANDS];
-
-  assign out_valid[BAND_L1]   = l1_out.valid;
-  assign out_first[BAND_L1]   = l1_out.first;
-  assign out_blanked[BAND_L1] = l1_out.blanked;
-  assign out_index[BAND_L1]   = l1_out.index;
-  assign out_i[BAND_L1]       = l1_out.i;
-  assign out_q[BAND_L1]       = l1_out.q;
-  assign out_valid[BAND_G1]   = g1_out.valid;
-  assign out_first[BAND_G1]   = g1_out.first;
-  assign out_blanked[BAND_G1] = g1_out.blanked;
-  assign out_index[BAND_G1]   = g1_out.index;
-  assign out_i[BAND_G1]       = g1_out.i;
-  assign out_q[BAND_G1]       = g1_out.q;
-  assign out_valid[BAND_L5]   = l5_out.valid;
-  assign out_first[BAND_L5]   = l5_out.first;
-  assign out_blanked[BAND_L5] = l5_out.blanked;
-  assign out_index[BAND_L5]   = l5_out.index;
-  assign out_i[BAND_L5]       = l5_out.i;
-  assign out_q[BAND_L5]       = l5_out.q;
+  `include "tb_mitig_common.svh"
 
   // ==========================================================================
   // Test state
@@ -177,7 +48,6 @@ module tb_mitig;
   longint unsigned        cycle = 0;
   int                     errors = 0;
 
-  sample_record_t         expected_samples            [BANDS] [$];
   window_record_t         expected_windows            [BANDS] [$];
   logic            [15:0] last_sequence               [BANDS];
   int                     last_scale                  [BANDS];
@@ -194,8 +64,6 @@ module tb_mitig;
   int                     quiet_rate                  [BANDS];
 
   // Generator state
-  index_t                 next_index                  [BANDS];
-  logic                   next_first                  [BANDS];
   longint                 last_sent                   [BANDS];
   int                     burst_left                  [BANDS];
   int                     quiet_left                  [BANDS];
@@ -295,31 +163,12 @@ module tb_mitig;
   // Checks, model calls and generator, once a cycle
   // ==========================================================================
 
+  function automatic string band_label(input int band);
+    return $sformatf("band %0d", band);
+  endfunction
+
   task automatic check_output(input int band);
-    sample_record_t expected;
-    if (expected_samples[band].size() == 0) begin
-      fail($sformatf("band %0d: output index %0d with none expected", band, out_index[band]));
-      return;
-    end
-    expected = expected_samples[band].pop_front();
-    if (out_index[band] !== expected.index || out_first[band] !== expected.first
-        || out_i[band] !== CODE_W'(expected.i4) || out_q[band] !== CODE_W'(expected.q4)
-        || out_blanked[band] !== expected.blanked[0]) begin
-      fail($sformatf(
-           "band %0d: got index %0d first %0b i %0d q %0d blanked %0b, expected index %0d first %0b i %0d q %0d blanked %0d",
-           band,
-           out_index[band],
-           out_first[band],
-           out_i[band],
-           out_q[band],
-           out_blanked[band],
-           expected.index,
-           expected.first,
-           expected.i4,
-           expected.q4,
-           expected.blanked
-           ));
-    end
+    if (!compare_output(band)) return;
     samples_checked[band]++;
     if (out_blanked[band]) begin
       blanked_seen++;
@@ -368,7 +217,6 @@ module tb_mitig;
   endtask
 
   task automatic accept_input(input int band);
-    sample_record_t sample;
     window_record_t window;
     byte            i4;
     byte            q4;
@@ -376,12 +224,7 @@ module tb_mitig;
     int             closed;
     closed = kgm_mit_push(band, drive_index[band], shortint'(drive_i[band]),
                           shortint'(drive_q[band]), i4, q4, blanked);
-    sample.index = drive_index[band];
-    sample.first = drive_first[band];
-    sample.i4 = i4;
-    sample.q4 = q4;
-    sample.blanked = blanked;
-    expected_samples[band].push_back(sample);
+    expect_sample(band, i4, q4, blanked);
     if (closed != 0) begin
       kgm_mit_window(band, window.power_in, window.power_out, window.blank_count, window.scale);
       expected_windows[band].push_back(window);
@@ -409,20 +252,7 @@ module tb_mitig;
       $fatal(1, "watchdog");
     end
 
-    // Outputs of the cycle that ends here
-    for (int band = 0; band < BANDS; band++) begin
-      if (out_valid[band] === 1'b1 && (!rst_n || restart_drive)) begin
-        fail($sformatf("band %0d: output valid in reset or restart", band));
-      end
-      if (out_valid[band] === 1'b1) begin
-        check_output(band);
-      end else if (out_valid[band] !== 1'b0 && rst_n) begin
-        fail($sformatf("band %0d: output valid unknown", band));
-      end
-      if (window_done[band] === 1'b1) begin
-        check_window(band);
-      end
-    end
+    check_cycle_outputs();
 
     // Inputs of the cycle that ends here
     if (!rst_n || restart_drive) begin
@@ -467,20 +297,10 @@ module tb_mitig;
       int q;
       if (may_send(band)) begin
         make_sample(band, i, q);
-        drive_valid[band] <= 1'b1;
-        drive_first[band] <= next_first[band];
-        drive_index[band] <= next_index[band];
-        drive_i[band]     <= DFE_W'(i);
-        drive_q[band]     <= DFE_W'(q);
-        next_first[band] = 1'b0;
-        next_index[band] = next_index[band] + 1'b1;
-        last_sent[band]  = longint'(cycle);
+        drive_sample(band, i, q);
+        last_sent[band] = longint'(cycle);
       end else begin
-        drive_valid[band] <= 1'b0;
-        drive_first[band] <= 1'bx;
-        drive_index[band] <= 'x;
-        drive_i[band]     <= 'x;
-        drive_q[band]     <= 'x;
+        drive_idle(band);
       end
     end
   end

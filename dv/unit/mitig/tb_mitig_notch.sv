@@ -108,14 +108,6 @@ module tb_mitig_notch;
   } scenario_e;
 
   typedef struct {
-    index_t index;
-    logic   first;
-    byte    i4;
-    byte    q4;
-    byte    blanked;
-  } sample_record_t;
-
-  typedef struct {
     int     frequency[NOTCHES];
     real    jammer[JAMMERS];
     longint count;
@@ -125,97 +117,9 @@ module tb_mitig_notch;
   // Design under test
   // ==========================================================================
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  mitig_cfg_t                cfg;
-  mitig_status_t             status;
-  logic          [BANDS-1:0] window_done;
+  logic open_drive = 1'b1;
 
-  kg_if_timebase timebase ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) l1_in ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) g1_in ();
-  kg_if_band_sample #(.WIDTH(DFE_W)) l5_in ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) l1_out ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) g1_out ();
-  kg_if_band_sample #(.WIDTH(CODE_W)) l5_out ();
-
-  kg_mitig u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .status     (status),
-      .window_done(window_done),
-      .timebase   (timebase),
-      .l1_in      (l1_in),
-      .g1_in      (g1_in),
-      .l5_in      (l5_in),
-      .l1_out     (l1_out),
-      .g1_out     (g1_out),
-      .l5_out     (l5_out)
-  );
-
-  always #1 clk = ~clk;
-
-  // ==========================================================================
-  // Port views
-  // ==========================================================================
-
-  logic                    restart_drive = 1'b0;
-  logic        [BANDS-1:0] drive_valid = '0;
-  logic        [BANDS-1:0] drive_first = '0;
-  index_t                  drive_index          [BANDS];
-  logic signed [DFE_W-1:0] drive_i              [BANDS];
-  logic signed [DFE_W-1:0] drive_q              [BANDS];
-
-  assign timebase.restart     = restart_drive;
-  assign timebase.open        = 1'b1;
-  assign timebase.first_count = '0;
-  assign timebase.count       = '0;
-
-  assign l1_in.valid          = drive_valid[BAND_L1];
-  assign l1_in.first          = drive_first[BAND_L1];
-  assign l1_in.index          = drive_index[BAND_L1];
-  assign l1_in.i              = drive_i[BAND_L1];
-  assign l1_in.q              = drive_q[BAND_L1];
-  assign l1_in.blanked        = 1'b0;
-  assign g1_in.valid          = drive_valid[BAND_G1];
-  assign g1_in.first          = drive_first[BAND_G1];
-  assign g1_in.index          = drive_index[BAND_G1];
-  assign g1_in.i              = drive_i[BAND_G1];
-  assign g1_in.q              = drive_q[BAND_G1];
-  assign g1_in.blanked        = 1'b0;
-  assign l5_in.valid          = drive_valid[BAND_L5];
-  assign l5_in.first          = drive_first[BAND_L5];
-  assign l5_in.index          = drive_index[BAND_L5];
-  assign l5_in.i              = drive_i[BAND_L5];
-  assign l5_in.q              = drive_q[BAND_L5];
-  assign l5_in.blanked        = 1'b0;
-
-  logic        [ BANDS-1:0] out_valid;
-  logic        [ BANDS-1:0] out_first;
-  logic        [ BANDS-1:0] out_blanked;
-  index_t                   out_index   [BANDS];
-  logic signed [CODE_W-1:0] out_i       [BANDS];
-  logic signed [CODE_W-1:0] out_q       [BANDS];
-
-  assign out_valid[BAND_L1]   = l1_out.valid;
-  assign out_first[BAND_L1]   = l1_out.first;
-  assign out_blanked[BAND_L1] = l1_out.blanked;
-  assign out_index[BAND_L1]   = l1_out.index;
-  assign out_i[BAND_L1]       = l1_out.i;
-  assign out_q[BAND_L1]       = l1_out.q;
-  assign out_valid[BAND_G1]   = g1_out.valid;
-  assign out_first[BAND_G1]   = g1_out.first;
-  assign out_blanked[BAND_G1] = g1_out.blanked;
-  assign out_index[BAND_G1]   = g1_out.index;
-  assign out_i[BAND_G1]       = g1_out.i;
-  assign out_q[BAND_G1]       = g1_out.q;
-  assign out_valid[BAND_L5]   = l5_out.valid;
-  assign out_first[BAND_L5]   = l5_out.first;
-  assign out_blanked[BAND_L5] = l5_out.blanked;
-  assign out_index[BAND_L5]   = l5_out.index;
-  assign out_i[BAND_L5]       = l5_out.i;
-  assign out_q[BAND_L5]       = l5_out.q;
+  `include "tb_mitig_common.svh"
 
   // ==========================================================================
   // Test state
@@ -226,7 +130,6 @@ module tb_mitig_notch;
   longint unsigned        watchdog_cycles;
   int                     errors = 0;
 
-  sample_record_t         expected_samples      [BANDS] [      $];
   window_record_t         expected_windows      [BANDS] [      $];
   window_record_t         read_windows          [BANDS] [      $];
   logic            [15:0] last_sequence         [BANDS];
@@ -249,8 +152,6 @@ module tb_mitig_notch;
   real                    depth_minimum         [BANDS];
 
   // Generator state
-  index_t                 next_index            [BANDS];
-  logic                   next_first            [BANDS];
   longint                 next_send             [BANDS];
   int                     samples_sent          [BANDS];
   int                     outputs_seen          [BANDS];
@@ -277,31 +178,12 @@ module tb_mitig_notch;
   // Checks, reference calls and generator, once a cycle
   // ==========================================================================
 
+  function automatic string band_label(input int band);
+    return BAND_NAME[band];
+  endfunction
+
   task automatic check_output(input int band);
-    sample_record_t expected;
-    if (expected_samples[band].size() == 0) begin
-      fail($sformatf("%s: output index %0d with none expected", BAND_NAME[band], out_index[band]));
-      return;
-    end
-    expected = expected_samples[band].pop_front();
-    if (out_index[band] !== expected.index || out_first[band] !== expected.first
-        || out_i[band] !== CODE_W'(expected.i4) || out_q[band] !== CODE_W'(expected.q4)
-        || out_blanked[band] !== expected.blanked[0]) begin
-      fail($sformatf(
-           "%s: got index %0d first %0b i %0d q %0d blanked %0b, expected index %0d first %0b i %0d q %0d blanked %0d",
-           BAND_NAME[band],
-           out_index[band],
-           out_first[band],
-           out_i[band],
-           out_q[band],
-           out_blanked[band],
-           expected.index,
-           expected.first,
-           expected.i4,
-           expected.q4,
-           expected.blanked
-           ));
-    end
+    if (!compare_output(band)) return;
     samples_checked[band]++;
     outputs_seen[band]++;
     if (out_blanked[band]) begin
@@ -346,7 +228,6 @@ module tb_mitig_notch;
   endtask
 
   task automatic accept_input(input int band);
-    sample_record_t sample;
     window_record_t window;
     byte            i4;
     byte            q4;
@@ -361,12 +242,7 @@ module tb_mitig_notch;
         blanked,
         longint'(drive_index[band])
     );
-    sample.index = drive_index[band];
-    sample.first = drive_first[band];
-    sample.i4 = i4;
-    sample.q4 = q4;
-    sample.blanked = blanked;
-    expected_samples[band].push_back(sample);
+    expect_sample(band, i4, q4, blanked);
     samples_sent[band]++;
     if (closed != 0) begin
       nref_window(band, window.frequency[0], window.frequency[1]);
@@ -420,20 +296,7 @@ module tb_mitig_notch;
       $fatal(1, "watchdog");
     end
 
-    // Outputs of the cycle that ends here
-    for (int band = 0; band < BANDS; band++) begin
-      if (out_valid[band] === 1'b1 && (!rst_n || restart_drive)) begin
-        fail($sformatf("%s: output valid in reset or restart", BAND_NAME[band]));
-      end
-      if (out_valid[band] === 1'b1) begin
-        check_output(band);
-      end else if (out_valid[band] !== 1'b0 && rst_n) begin
-        fail($sformatf("%s: output valid unknown", BAND_NAME[band]));
-      end
-      if (window_done[band] === 1'b1) begin
-        check_window(band);
-      end
-    end
+    check_cycle_outputs();
 
     // Inputs of the cycle that ends here
     if (rst_n && !restart_drive && restart_last && drive_valid != '0) begin
@@ -464,22 +327,12 @@ module tb_mitig_notch;
           pulse = $urandom_range(7000, 3000);
         end
         nref_next(band, pulse, i, q);
-        drive_valid[band] <= 1'b1;
-        drive_first[band] <= next_first[band];
-        drive_index[band] <= next_index[band];
-        drive_i[band]     <= DFE_W'(i);
-        drive_q[band]     <= DFE_W'(q);
-        next_first[band] = 1'b0;
-        next_index[band] = next_index[band] + 1'b1;
+        drive_sample(band, i, q);
         next_send[band]   = longint'(cycle) + (random_spacing ? INPUT_GAP
                                                               : SPACING[band] + $urandom_range(1,
                                                                                                0));
       end else begin
-        drive_valid[band] <= 1'b0;
-        drive_first[band] <= 1'bx;
-        drive_index[band] <= 'x;
-        drive_i[band]     <= 'x;
-        drive_q[band]     <= 'x;
+        drive_idle(band);
       end
     end
   end

@@ -945,92 +945,117 @@ module tb_sched #(
   // Engine models
   // ==========================================================================
 
-  chan_update_t merge_reference_result;
+  // Stage that supplies one field of the dispatched update
+  typedef enum int {
+    FROM_NONE,
+    FROM_COMMAND,
+    FROM_LOOP
+  } field_source_e;
+
+  // A command of the field's type wins. Otherwise the loop stage supplies
+  // the field when loop fields apply to the starting epoch.
+  function automatic field_source_e field_source(input logic command_has, input logic loop_has,
+                                                 input logic loop_applies);
+    if (command_has) return FROM_COMMAND;
+    if (loop_applies && loop_has) return FROM_LOOP;
+    return FROM_NONE;
+  endfunction
+
+  function automatic logic tracking_or_tong(input loop_mode_e value);
+    return value inside {LOOP_TRACKING, LOOP_TONG};
+  endfunction
 
   function automatic chan_update_t merge_reference(input int channel, input chan_state_t state);
-    chan_update_t command;
-    chan_update_t loop;
-    chan_update_t merged;
-    loop_mode_e   mode_after;
-    logic         loop_ok;
-    logic         command_ok;
+    chan_update_t  command;
+    chan_update_t  loop;
+    chan_update_t  expected;
+    loop_mode_e    epoch_mode;
+    logic          loop_applies;
+    logic          has_command;
+    field_source_e code_from;
+    field_source_e carrier_from;
+    field_source_e taps_from;
+    field_source_e slew_from;
+    field_source_e mode_from;
+    field_source_e bandwidth_from;
+    logic [31:0]   slew;
 
-    command = staged[channel];
-    loop = looped[channel];
-    command_ok = command.valid;
-    mode_after = (command_ok && command.loop_mode_valid) ? command.loop_mode : mode[channel];
-    // A rate command applied where the present epoch began also holds at the
-    // next boundary, over the loop rate of its type.
-    if (carrier_commanded[channel]) loop.carrier_rate_valid = 1'b0;
-    if (code_commanded[channel]) loop.code_rate_valid = 1'b0;
-    loop_ok    = loop_written[channel] && loop.valid && (loop.epoch == state.epoch + 1) &&
-        (mode_after == LOOP_TRACKING || mode_after == LOOP_TONG);
+    command     = staged[channel];
+    loop        = looped[channel];
+    has_command = command.valid;
 
-    merged = '0;
-    merged.valid = command_ok || loop_ok;
-    merged.epoch = command_ok ? command.epoch : (loop_ok ? loop.epoch : command.epoch);
-    if (command_ok && command.code_rate_valid) begin
-      merged.code_rate_valid = 1'b1;
-      merged.code_rate       = command.code_rate;
-    end else if (loop_ok && loop.code_rate_valid) begin
-      merged.code_rate_valid = 1'b1;
-      merged.code_rate       = loop.code_rate;
-      merged.loop_valid      = 1'b1;
+    // Mode in force for the starting epoch after its commands
+    epoch_mode = mode[channel];
+    if (has_command && command.loop_mode_valid) epoch_mode = command.loop_mode;
+
+    // Loop fields count only for a write of this run naming the epoch that starts
+    loop_applies = loop_written[channel] && loop.valid && loop.epoch == state.epoch + 1 &&
+        tracking_or_tong(epoch_mode);
+
+    // A command rate applied at the epoch now running also holds over the
+    // loop rate of its type for the next one, because that loop update was
+    // formed before the loop saw the command.
+    code_from = field_source(has_command && command.code_rate_valid,
+                             loop.code_rate_valid && !code_commanded[channel], loop_applies);
+    carrier_from = field_source(has_command && command.carrier_rate_valid,
+                                loop.carrier_rate_valid && !carrier_commanded[channel],
+                                loop_applies);
+    taps_from = field_source(has_command && command.taps_valid, loop.taps_valid, loop_applies);
+    slew_from = field_source(has_command && command.slew_valid, loop.slew_valid, loop_applies);
+    mode_from = field_source(has_command && command.loop_mode_valid, loop.loop_mode_valid,
+                             loop_applies);
+    bandwidth_from = field_source(has_command && command.bandwidth_valid, loop.bandwidth_valid,
+                                  loop_applies);
+
+    // Fields with no source stay zero
+    expected       = '0;
+    expected.valid = has_command || loop_applies;
+    expected.epoch = (!has_command && loop_applies) ? loop.epoch : command.epoch;
+    expected.stop  = has_command && command.stop;
+
+    // Rates
+    case (code_from)
+      FROM_COMMAND: expected.code_rate = command.code_rate;
+      FROM_LOOP:    expected.code_rate = loop.code_rate;
+      default:      ;
+    endcase
+    case (carrier_from)
+      FROM_COMMAND: expected.carrier_rate = command.carrier_rate;
+      FROM_LOOP:    expected.carrier_rate = loop.carrier_rate;
+      default:      ;
+    endcase
+    expected.code_rate_valid    = code_from != FROM_NONE;
+    expected.carrier_rate_valid = carrier_from != FROM_NONE;
+    expected.loop_valid         = code_from == FROM_LOOP || carrier_from == FROM_LOOP;
+
+    // Tap offsets
+    expected.taps_valid = taps_from != FROM_NONE;
+    if (taps_from != FROM_NONE) begin
+      expected.tap_offsets = (taps_from == FROM_COMMAND) ? command.tap_offsets : loop.tap_offsets;
     end
-    if (command_ok && command.carrier_rate_valid) begin
-      merged.carrier_rate_valid = 1'b1;
-      merged.carrier_rate       = command.carrier_rate;
-    end else if (loop_ok && loop.carrier_rate_valid) begin
-      merged.carrier_rate_valid = 1'b1;
-      merged.carrier_rate       = loop.carrier_rate;
-      merged.loop_valid         = 1'b1;
-    end
-    if (command_ok && command.taps_valid) begin
-      merged.taps_valid  = 1'b1;
-      merged.tap_offsets = command.tap_offsets;
-    end else if (loop_ok && loop.taps_valid) begin
-      merged.taps_valid  = 1'b1;
-      merged.tap_offsets = loop.tap_offsets;
-    end
-    if (command_ok && command.slew_valid) begin
+
+    // Slew and its position
+    if (slew_from != FROM_NONE) begin
       position_t position;
-      position               = slew_reference(words_q[channel], command.slew_value, !state.started);
-      merged.slew_valid      = 1'b1;
-      merged.slew_value      = command.slew_value;
-      merged.slew_fraction   = position.fraction;
-      merged.slew_chip       = position.chip;
-      merged.slew_period     = position.period;
-      merged.slew_lengthened = position.lengthened;
-      merged.slew_pilot      = position.pilot;
-      merged.slew_data       = position.data;
-    end else if (loop_ok && loop.slew_valid) begin
-      position_t position;
-      position               = slew_reference(words_q[channel], loop.slew_value, 1'b0);
-      merged.slew_valid      = 1'b1;
-      merged.slew_value      = loop.slew_value;
-      merged.slew_fraction   = position.fraction;
-      merged.slew_chip       = position.chip;
-      merged.slew_period     = position.period;
-      merged.slew_lengthened = position.lengthened;
-      merged.slew_pilot      = position.pilot;
-      merged.slew_data       = position.data;
+      slew = (slew_from == FROM_COMMAND) ? command.slew_value : loop.slew_value;
+      position = slew_reference(words_q[channel], slew,
+                                slew_from == FROM_COMMAND && !state.started);
+      expected.slew_valid = 1'b1;
+      expected.slew_value = slew;
+      {expected.slew_chip, expected.slew_period, expected.slew_lengthened, expected.slew_fraction,
+       expected.slew_pilot, expected.slew_data} = position;
     end
-    merged.stop = command_ok && command.stop;
-    if (command_ok && command.loop_mode_valid) begin
-      merged.loop_mode_valid = 1'b1;
-      merged.loop_mode       = command.loop_mode;
-    end else if (loop_ok && loop.loop_mode_valid) begin
-      merged.loop_mode_valid = 1'b1;
-      merged.loop_mode       = loop.loop_mode;
+
+    // Loop mode and bandwidth entry
+    expected.loop_mode_valid = mode_from != FROM_NONE;
+    if (mode_from != FROM_NONE) begin
+      expected.loop_mode = (mode_from == FROM_COMMAND) ? command.loop_mode : loop.loop_mode;
     end
-    if (command_ok && command.bandwidth_valid) begin
-      merged.bandwidth_valid = 1'b1;
-      merged.bandwidth       = command.bandwidth;
-    end else if (loop_ok && loop.bandwidth_valid) begin
-      merged.bandwidth_valid = 1'b1;
-      merged.bandwidth       = loop.bandwidth;
+    expected.bandwidth_valid = bandwidth_from != FROM_NONE;
+    if (bandwidth_from != FROM_NONE) begin
+      expected.bandwidth = (bandwidth_from == FROM_COMMAND) ? command.bandwidth : loop.bandwidth;
     end
-    return merged;
+    return expected;
   endfunction
 
   // Lag of a channel's next block against its band, for the class check
@@ -1111,6 +1136,18 @@ module tb_sched #(
     int jobs_held = 0;
 
     assign engine_busy[engine] = busy;
+
+    // Holds an offer until it is taken. A reset or timebase restart drops it.
+    task automatic hold_offer(input logic to_writeback, input int restart_mark,
+                              inout logic dropped);
+      do begin
+        @(posedge clk);
+        if (restart_pulse || !rst_n || restarts != restart_mark) begin
+          dropped = 1'b1;
+          return;
+        end
+      end while (!(to_writeback ? writeback[engine].ready : engine_dumps[engine].ready));
+    endtask
 
     initial begin
       dispatch[engine].ready        = 1'b0;
@@ -1333,13 +1370,7 @@ module tb_sched #(
           record[63:32] = state.epoch;
           engine_dumps[engine].valid <= 1'b1;
           engine_dumps[engine].data  <= record;
-          do begin
-            @(posedge clk);
-            if (restart_pulse || !rst_n || restarts != restart_mark) begin
-              dropped = 1'b1;
-              break;
-            end
-          end while (!engine_dumps[engine].ready);
+          hold_offer(1'b0, restart_mark, dropped);
           engine_dumps[engine].valid <= 1'b0;
         end
 
@@ -1352,13 +1383,7 @@ module tb_sched #(
           writeback[engine].update_used <= update_used;
           writeback[engine].stopped     <= stopped;
           writeback[engine].overrun     <= overrun;
-          do begin
-            @(posedge clk);
-            if (restart_pulse || !rst_n || restarts != restart_mark) begin
-              dropped = 1'b1;
-              break;
-            end
-          end while (!writeback[engine].ready);
+          hold_offer(1'b1, restart_mark, dropped);
           writeback[engine].valid <= 1'b0;
         end
 
@@ -1682,6 +1707,22 @@ module tb_sched #(
     else @(posedge clk);
   endtask
 
+  task automatic set_all_bands(input logic [BLOCK_INDEX_W-1:0] newest);
+    for (int band = 0; band < BANDS; band++) set_band(band, newest);
+  endtask
+
+  // Engines on until the given number of blocks more is dispatched
+  task automatic run_paced(input int blocks, input int gap);
+    int target;
+    engines_on = 1'b1;
+    target = dispatches + blocks;
+    while (dispatches < target) begin
+      repeat (gap) @(posedge clk);
+      advance_paced($urandom_range(0, 2));
+    end
+    engines_on = 1'b0;
+  endtask
+
   task automatic start_random(input int channel, input int band_override,
                               input loop_mode_e loop_mode);
     words_t words;
@@ -1814,7 +1855,6 @@ module tb_sched #(
 
   // Four engines asking together: single owner under load
   task automatic test_owners(input int blocks);
-    int target;
     $display("tb_sched: engines together");
     for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h2000 * (band + 1)));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -1823,13 +1863,7 @@ module tb_sched #(
     ready_align = 16;
     delay_max = 1;
     answer_delay_max = 0;
-    engines_on = 1'b1;
-    target = dispatches + blocks;
-    while (dispatches < target) begin
-      repeat (8) @(posedge clk);
-      advance_paced($urandom_range(0, 2));
-    end
-    engines_on = 1'b0;
+    run_paced(blocks, 8);
     wait_idle(50000);
     ready_align = 0;
     delay_max = 6;
@@ -1840,7 +1874,7 @@ module tb_sched #(
   task automatic test_priority();
     $display("tb_sched: two-class order");
     engines_on = 1'b0;
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h3000));
+    set_all_bands(BLOCK_INDEX_W'(64'h3000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       words_t words;
       logic [63:0] sample;
@@ -1872,7 +1906,7 @@ module tb_sched #(
     int stops_before;
     $display("tb_sched: overrun at the window edge");
     engines_on = 1'b0;
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h4000));
+    set_all_bands(BLOCK_INDEX_W'(64'h4000));
     for (int index = 0; index < 2; index++) begin
       words_t words;
       int channel;
@@ -1905,35 +1939,30 @@ module tb_sched #(
     wait_idle(20000);
   endtask
 
+  // Fixed codes of the slew and start tests, as length and periods
+  localparam int SLEW_LENGTHS[3] = '{512, 4, 3};
+  localparam int SLEW_PERIODS[3] = '{1, 128, 171};
+  localparam int START_LENGTHS[2] = '{1023, 4};
+  localparam int START_PERIODS[2] = '{1, 255};
+
   // Slews on minimum-length epochs and short codes, both directions
   task automatic test_slew(input int count);
     int done;
     $display("tb_sched: slew positioning");
     engines_on = 1'b0;
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h5000));
+    set_all_bands(BLOCK_INDEX_W'(64'h5000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) begin
         words_t words;
         int length;
         int periods;
-        case (channel % 4)
-          0: begin
-            length  = 512;
-            periods = 1;
-          end
-          1: begin
-            length  = 4;
-            periods = 128;
-          end
-          2: begin
-            length  = 3;
-            periods = 171;
-          end
-          default: begin
-            length  = $urandom_range(17, 16383);
-            periods = (512 + length - 1) / length;
-          end
-        endcase
+        if (channel % 4 < 3) begin
+          length  = SLEW_LENGTHS[channel%4];
+          periods = SLEW_PERIODS[channel%4];
+        end else begin
+          length  = $urandom_range(17, 16383);
+          periods = (512 + length - 1) / length;
+        end
         words = random_config(2, length, periods, LOOP_OPEN);
 
         // Starts with exactly the minimum left and a start fraction
@@ -1964,10 +1993,9 @@ module tb_sched #(
   // First epochs one chip short of, exactly at and one chip past the
   // minimum, each with a zero and a nonzero start fraction
   task automatic test_start_minimum(input int blocks);
-    int target;
     $display("tb_sched: start at the minimum epoch length");
     engines_on = 1'b0;
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h5800));
+    set_all_bands(BLOCK_INDEX_W'(64'h5800));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) begin
         words_t words;
@@ -1976,23 +2004,18 @@ module tb_sched #(
         int periods;
         int left;
         int whole_periods;
+        int choice;
         logic [63:0] sample;
 
-        band = channel % BANDS;
-        case ($urandom_range(0, 2))
-          0: begin
-            length  = 1023;
-            periods = 1;
-          end
-          1: begin
-            length  = 4;
-            periods = 255;
-          end
-          default: begin
-            length  = $urandom_range(3, 700);
-            periods = (min_chips(band) + length) / length + $urandom_range(0, 2);
-          end
-        endcase
+        band   = channel % BANDS;
+        choice = $urandom_range(0, 2);
+        if (choice < 2) begin
+          length  = START_LENGTHS[choice];
+          periods = START_PERIODS[choice];
+        end else begin
+          length  = $urandom_range(3, 700);
+          periods = (min_chips(band) + length) / length + $urandom_range(0, 2);
+        end
         left = min_chips(band) + ((channel / (2 * BANDS)) % 3) - 1;
         whole_periods = (left + length - 1) / length;
 
@@ -2007,34 +2030,21 @@ module tb_sched #(
       end
     end
 
-    engines_on = 1'b1;
-    target = dispatches + blocks;
-    while (dispatches < target) begin
-      repeat (30) @(posedge clk);
-      advance_paced($urandom_range(0, 2));
-    end
-    engines_on = 1'b0;
+    run_paced(blocks, 30);
     wait_idle(50000);
   endtask
 
   // Loop and command stages naming the same epoch in every mode
   task automatic test_merge(input int blocks);
-    int target;
     $display("tb_sched: stage merge");
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h6000));
+    set_all_bands(BLOCK_INDEX_W'(64'h6000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) start_random(channel, -1, loop_mode_e'(channel % 4));
     end
     loop_percent = 100;
     command_percent = 60;
     slew_percent = 10;
-    engines_on = 1'b1;
-    target = dispatches + blocks;
-    while (dispatches < target) begin
-      repeat (30) @(posedge clk);
-      advance_paced($urandom_range(0, 2));
-    end
-    engines_on = 1'b0;
+    run_paced(blocks, 30);
     loop_percent = 0;
     command_percent = 40;
     slew_percent = 20;
@@ -2045,7 +2055,7 @@ module tb_sched #(
   task automatic test_stop();
     int stops_before;
     $display("tb_sched: stops");
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h7000));
+    set_all_bands(BLOCK_INDEX_W'(64'h7000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) start_random(channel, -1, LOOP_OPEN);
       stop_epoch_plan[channel] = int'(shadow[channel].epoch) + $urandom_range(0, 3);
@@ -2088,7 +2098,7 @@ module tb_sched #(
     int stops_before;
     int active_before;
     $display("tb_sched: timebase restart");
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h8000));
+    set_all_bands(BLOCK_INDEX_W'(64'h8000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) start_random(channel, -1, LOOP_OPEN);
     end
@@ -2115,7 +2125,7 @@ module tb_sched #(
     $display("tb_sched: %0d TIMEBASE stops", stops_by_reason[3] - stops_before);
 
     // Channels start again in the new timebase
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h20));
+    set_all_bands(BLOCK_INDEX_W'(64'h20));
     for (int channel = 0; channel < NUM_CHANNELS; channel += 3) begin
       start_random(channel, -1, LOOP_OPEN);
     end
@@ -2133,7 +2143,7 @@ module tb_sched #(
   task automatic test_refused_band();
     int changes_before;
     $display("tb_sched: refused STARTs on a new band");
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'hA000));
+    set_all_bands(BLOCK_INDEX_W'(64'hA000));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (phase[channel] == CH_IDLE) start_random(channel, channel % BANDS, LOOP_OPEN);
     end
@@ -2147,7 +2157,7 @@ module tb_sched #(
     wait_idle(50000);
 
     changes_before = refused_band_changes;
-    for (int band = 0; band < BANDS; band++) set_band(band, BLOCK_INDEX_W'(64'h40));
+    set_all_bands(BLOCK_INDEX_W'(64'h40));
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       words_t words;
       int band;
