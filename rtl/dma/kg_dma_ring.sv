@@ -41,6 +41,7 @@ module kg_dma_ring
   localparam int RECORD_LOG2 = $clog2(RECORD_BYTES);
   localparam int ENTRY_W = BEATS * BEAT_W;
   localparam int INFLIGHT_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam int BUFFER_DEPTH = 2;
   localparam logic [RING_PTR_W-1:0] RECORD_STEP = RING_PTR_W'(RECORD_BYTES);
 
   typedef enum logic [1:0] {
@@ -103,6 +104,7 @@ module kg_dma_ring
   logic               push;
   logic               drop_input;
   logic               fifo_ready;
+  logic               fifo_space;
   logic               head_valid;
   logic [ENTRY_W-1:0] head_entry;
   logic               flush;
@@ -116,15 +118,19 @@ module kg_dma_ring
     endcase
   end
 
+  // The push is formed from the buffer's count, without the reset that
+  // closes record_ready, so the buffer's storage enable never sees the
+  // reset. A push in reset lands in storage whose pointers are held at zero.
+  assign fifo_space = queued != 2'(BUFFER_DEPTH);
   assign accept     = record_valid && record_ready;
-  assign push       = accept && (state_q == RING_RUN);
+  assign push       = record_valid && cfg.enable && !full && fifo_space && (state_q == RING_RUN);
   assign drop_input = accept && (state_q != RING_RUN);
   assign flush      = head_valid && !head_busy && (state_q != RING_RUN);
   assign pop        = head_done || flush;
 
   kg_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(2)
+      .DEPTH(BUFFER_DEPTH)
   ) buffer (
       .clk     (clk),
       .rst_n   (rst_n),
