@@ -1078,10 +1078,14 @@ behind it is in reset. After the reset the core side keeps ingest closed and
 runs the restart handshake of section 9.2 with the ADC side. A restart also
 runs when firmware re-enables the sample path.
 
-In the acquisition engine every group of registers takes the core reset
-one cycle late from a register of its own (``kg_clear_tree``), so no flop
-drives the reset of the whole engine. The engine's ports are held quiet from
-the first cycle of the reset until one cycle after its release. The search path
+In the acquisition engine every group of registers except the job
+sequencer takes the core reset one cycle late from a register of its own
+(``kg_clear_tree``), so no flop drives the reset of the whole engine. The
+sequencer takes the core reset directly, so a START or ABORT in the first
+cycle after the release is taken as in any other cycle, and a job it starts
+reaches the other groups two cycles later, after they have cleared. The
+engine's ports are held quiet from the first cycle of the reset until one
+cycle after its release. The search path
 is cleared the same way from copies that are loaded a cycle ahead of the
 clear, so its timing is unchanged.
 

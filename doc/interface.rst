@@ -2718,9 +2718,12 @@ The capture then ends with the status OVERRUN, and its record counts only
 the snapshot samples that were complete before the first sample of the
 failing block was taken.
 
-A raw capture starts with the first raw sample that the core side receives
-after the start, and takes every later sample. Raw samples arrive at the
-ADC rate, one every seven core cycles at 81.84 MHz. Both kinds of capture
+A raw capture starts with a raw sample that the core side receives after
+the start, and takes every later sample. A sample that arrives within a few
+core cycles of the write of START can be passed over, so the first sample is
+not specified exactly, and firmware takes it from the first count below.
+Raw samples arrive at the ADC rate, one every seven core cycles at
+81.84 MHz. Both kinds of capture
 wait for samples while the timebase is closed.
 
 **First count.** The receiver count of input sample 0 is the first count of
