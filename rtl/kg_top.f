@@ -13,4 +13,5 @@
 -f rtl/loop/loop.f
 -f rtl/acq/acq.f
 -f rtl/time/time.f
+rtl/top/kg_load_select.sv
 rtl/top/kg_top.sv

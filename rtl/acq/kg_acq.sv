@@ -42,8 +42,6 @@ module kg_acq
 );
 
   localparam int CACHE_ADDR_W = $clog2(FFT_MAX_POINTS / 2);
-  localparam int CHECK_DELAY = 4;
-  localparam int CHECK_W = $clog2(CHECK_DELAY + 1);
 
   // Bin results queued in the peak unit. The search stream keeps at most one
   // more bin than this open. The path holds about four one-block bins of
@@ -51,48 +49,28 @@ module kg_acq
   localparam int RESULT_DEPTH = 5;
 
   // ==========================================================================
-  // Reset and clear fan-out
+  // Resets, clears and port sides
   // ==========================================================================
 
-  // Every group of the engine takes the core reset one cycle late from a
-  // copy of its own, so no flop drives the reset of the whole engine. The
-  // ports are held quiet from the first cycle of a reset until that copy has
-  // cleared the logic behind them, one cycle after the release.
+  // The two clear trees stay at this level, so that their flops keep the
+  // names by which a random start state is drawn in the tests. kg_acq_glue
+  // assigns their groups and checks these counts.
   localparam int FFT_GROUPS = kg_acq_fft_pkg::clear_groups(FFT_MAX_POINTS);
-  localparam int GROUP_DOPPLER = 0;
-  localparam int GROUP_REPLICA = 1;
-  localparam int GROUP_SPECTRUM = 2;
-  localparam int GROUP_BUILD = 3;
-  localparam int GROUP_POWER = 4;
-  localparam int GROUP_ACCUM = 5;
-  localparam int GROUP_PEAK = 6;
-  localparam int GROUP_FORWARD = 7;
-  localparam int GROUP_INVERSE = GROUP_FORWARD + FFT_GROUPS;
-  localparam int PATH_GROUPS = GROUP_INVERSE + FFT_GROUPS;
-  localparam int GROUP_GATE = PATH_GROUPS;
-  localparam int GROUP_CONTROL = PATH_GROUPS + 1;
-  localparam int GROUP_CACHE = PATH_GROUPS + 2;
+  localparam int PATH_GROUPS = 7 + 2 * FFT_GROUPS;
   localparam int GROUPS = PATH_GROUPS + 3;
 
-  logic [GROUPS-1:0] reset_q;
-  logic [GROUPS-1:0] group_rst_n;
-  logic              quiet;
+  logic                   reset_clear;
+  logic [     GROUPS-1:0] reset_q;
+  logic                   path_clear_next;
+  logic [PATH_GROUPS-1:0] path_clear_q;
 
   kg_clear_tree #(
       .COPIES(GROUPS)
   ) u_reset_tree (
       .clk    (clk),
-      .clear  (!rst_n),
+      .clear  (reset_clear),
       .clear_q(reset_q)
   );
-
-  assign group_rst_n = ~reset_q;
-  assign quiet       = !rst_n || reset_q[GROUP_GATE];
-
-  // The search path is cleared from copies of path_clear_next, which lands
-  // them in the cycle of path_clear itself.
-  logic                   path_clear_next;
-  logic [PATH_GROUPS-1:0] path_clear_q;
 
   kg_clear_tree #(
       .COPIES(PATH_GROUPS)
@@ -102,13 +80,28 @@ module kg_acq
       .clear_q(path_clear_q)
   );
 
-  // ==========================================================================
-  // Ports
-  // ==========================================================================
+  logic                  control_rst_n;
+  logic                  cache_rst_n;
+  logic                  doppler_rst_n;
+  logic                  replica_rst_n;
+  logic                  spectrum_rst_n;
+  logic                  build_rst_n;
+  logic                  power_rst_n;
+  logic                  accum_rst_n;
+  logic                  peak_rst_n;
+  logic [FFT_GROUPS-1:0] forward_rst_n;
+  logic [FFT_GROUPS-1:0] inverse_rst_n;
 
-  // Transfers are held off while the logic behind a port clears. Responses
-  // pass straight through, because the logic that asked for them is in
-  // reset and drops them.
+  logic                  doppler_clear;
+  logic                  replica_clear;
+  logic                  spectrum_clear;
+  logic                  build_clear;
+  logic                  power_clear;
+  logic                  accum_clear;
+  logic                  peak_clear;
+  logic [FFT_GROUPS-1:0] forward_clear;
+  logic [FFT_GROUPS-1:0] inverse_clear;
+
   kg_if_ring_read ring_inner ();
   kg_if_codemem codemem_inner ();
   kg_if_record #(.BEATS(SNAPSHOT_BEATS)) snapshot_records_inner ();
@@ -118,35 +111,6 @@ module kg_acq
   logic        job_done_inner;
   logic        snapshot_load_ready_inner;
   logic        load_start_inner;
-
-  assign ring.req_valid               = ring_inner.req_valid && !quiet;
-  assign ring.req_band                = ring_inner.req_band;
-  assign ring.req_word                = ring_inner.req_word;
-  assign ring_inner.req_ready         = ring.req_ready && !quiet;
-  assign ring_inner.rsp_valid         = ring.rsp_valid;
-  assign ring_inner.rsp_data          = ring.rsp_data;
-
-  assign codemem.req_valid            = codemem_inner.req_valid && !quiet;
-  assign codemem.req_write            = codemem_inner.req_write;
-  assign codemem.req_addr             = codemem_inner.req_addr;
-  assign codemem.req_wdata            = codemem_inner.req_wdata;
-  assign codemem_inner.req_ready      = codemem.req_ready && !quiet;
-  assign codemem_inner.rsp_valid      = codemem.rsp_valid;
-  assign codemem_inner.rsp_rdata      = codemem.rsp_rdata;
-
-  assign snapshot_records.valid       = snapshot_records_inner.valid && !quiet;
-  assign snapshot_records.data        = snapshot_records_inner.data;
-  assign snapshot_records_inner.ready = snapshot_records.ready && !quiet;
-
-  assign acq_records.valid            = acq_records_inner.valid && !quiet;
-  assign acq_records.data             = acq_records_inner.data;
-  assign acq_records_inner.ready      = acq_records.ready && !quiet;
-
-  // Every status field resets to zero
-  assign status                       = quiet ? '0 : status_inner;
-  assign job_done                     = job_done_inner && !quiet;
-  assign snapshot_load_ready          = snapshot_load_ready_inner && !quiet;
-  assign load_start                   = load_start_inner && !quiet;
 
   // ==========================================================================
   // Jobs, capture, snapshot and records
@@ -179,7 +143,8 @@ module kg_acq
       .RESULT_DEPTH  (RESULT_DEPTH)
   ) u_control_path (
       .clk                (clk),
-      .rst_n              (group_rst_n[GROUP_CONTROL]),
+      .rst_n              (control_rst_n),
+      .port_rst_n         (rst_n),
       .cfg                (cfg),
       .start              (start),
       .abort_job          (abort_job),
@@ -232,8 +197,9 @@ module kg_acq
   logic [   ACQ_EXP_W-1:0] slot_exponent;
   logic [CACHE_ADDR_W-1:0] slot_base;
   logic                    code_fits;
-  logic                    build_active_q;
-  logic                    search_active_q;
+  logic                    cache_build_begin;
+  logic                    cache_build_end;
+  logic                    search_active;
   logic [   ACQ_EXP_W-1:0] build_exponent;
   logic                    cache_read_enable;
   logic [CACHE_ADDR_W-1:0] cache_read_address;
@@ -246,15 +212,15 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_cache (
       .clk           (clk),
-      .rst_n         (group_rst_n[GROUP_CACHE]),
+      .rst_n         (cache_rst_n),
       .slot          (job.cache_slot),
       .size_log2     (job.size_log2),
       .slot_exists   (slot_exists),
       .slot_ready    (slot_ready),
       .slot_exponent (slot_exponent),
       .slot_base     (slot_base),
-      .build_begin   (build_start || build_cancel),
-      .build_end     (build_done && !path_draining),
+      .build_begin   (cache_build_begin),
+      .build_end     (cache_build_end),
       .build_exponent(build_exponent),
       .read_enable   (cache_read_enable),
       .read_address  (cache_read_address),
@@ -263,43 +229,6 @@ module kg_acq
       .write_address (cache_write_address),
       .write_data    (cache_write_data)
   );
-
-  // The replica's fit flag follows the job settings three cycles late, so
-  // the answer waits a few cycles after the check is asked for.
-  logic [CHECK_W-1:0] check_count_q;
-
-  always_ff @(posedge clk) begin
-    if (reset_q[GROUP_CACHE]) begin
-      check_count_q <= '0;
-    end else if (slot_check) begin
-      check_count_q <= CHECK_W'(CHECK_DELAY);
-    end else if (check_count_q != '0) begin
-      check_count_q <= check_count_q - 1'b1;
-    end
-  end
-
-  assign slot_check_done = check_count_q == CHECK_W'(1);
-  assign slot_refused    = !slot_exists ||
-      ((job.job == ACQ_JOB_SEARCH) ? !slot_ready : !code_fits);
-
-  // Path modes
-  always_ff @(posedge clk) begin
-    if (reset_q[GROUP_CACHE] || path_clear) begin
-      build_active_q  <= 1'b0;
-      search_active_q <= 1'b0;
-    end else begin
-      if (build_start) begin
-        build_active_q <= 1'b1;
-      end else if (build_done) begin
-        build_active_q <= 1'b0;
-      end
-      if (search_start) begin
-        search_active_q <= 1'b1;
-      end else if (summary_valid && summary_ready) begin
-        search_active_q <= 1'b0;
-      end
-    end
-  end
 
   // ==========================================================================
   // Doppler mixer and replica
@@ -311,8 +240,8 @@ module kg_acq
 
   kg_acq_doppler u_doppler (
       .clk      (clk),
-      .rst_n    (group_rst_n[GROUP_DOPPLER]),
-      .clear    (path_clear_q[GROUP_DOPPLER]),
+      .rst_n    (doppler_rst_n),
+      .clear    (doppler_clear),
       .frequency(doppler),
       .samples  (stream),
       .mixed    (mixed)
@@ -322,8 +251,8 @@ module kg_acq
 
   kg_acq_replica u_replica (
       .clk      (clk),
-      .rst_n    (group_rst_n[GROUP_REPLICA]),
-      .clear    (path_clear_q[GROUP_REPLICA]),
+      .rst_n    (replica_rst_n),
+      .clear    (replica_clear),
       .code     (job.code[6:0]),
       .size_log2(job.size_log2),
       .code_fits(code_fits),
@@ -332,17 +261,6 @@ module kg_acq
       .replica  (replica),
       .codemem  (codemem_inner)
   );
-
-  // Forward transform input, from the replica during a build
-  assign forward_in.valid     = build_active_q ? replica.valid : mixed.valid;
-  assign forward_in.first     = build_active_q ? replica.first : mixed.first;
-  assign forward_in.last      = build_active_q ? replica.last : mixed.last;
-  assign forward_in.train     = build_active_q ? replica.train : mixed.train;
-  assign forward_in.size_log2 = build_active_q ? replica.size_log2 : mixed.size_log2;
-  assign forward_in.tag       = build_active_q ? replica.tag : mixed.tag;
-  assign forward_in.exponent  = build_active_q ? replica.exponent : mixed.exponent;
-  assign forward_in.saturated = build_active_q ? replica.saturated : mixed.saturated;
-  assign forward_in.sample    = build_active_q ? replica.sample : mixed.sample;
 
   // ==========================================================================
   // Transforms and spectrum product
@@ -359,8 +277,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_forward (
       .clk  (clk),
-      .group_rst_n(group_rst_n[GROUP_FORWARD+:FFT_GROUPS]),
-      .group_clear(path_clear_q[GROUP_FORWARD+:FFT_GROUPS]),
+      .group_rst_n(forward_rst_n),
+      .group_clear(forward_clear),
       .in   (forward_in),
       .out  (spectrum),
       .idle (forward_idle)
@@ -370,9 +288,9 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_spectrum (
       .clk          (clk),
-      .rst_n        (group_rst_n[GROUP_SPECTRUM]),
-      .clear        (path_clear_q[GROUP_SPECTRUM]),
-      .enable       (search_active_q),
+      .rst_n        (spectrum_rst_n),
+      .clear        (spectrum_clear),
+      .enable       (search_active),
       .slot_base    (slot_base),
       .slot_exponent(slot_exponent),
       .read_enable  (cache_read_enable),
@@ -386,8 +304,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_spectrum_build (
       .clk          (clk),
-      .rst_n        (group_rst_n[GROUP_BUILD]),
-      .clear        (path_clear_q[GROUP_BUILD]),
+      .rst_n        (build_rst_n),
+      .clear        (build_clear),
       .start        (build_start),
       .slot_base    (slot_base),
       .spectrum     (spectrum),
@@ -403,8 +321,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_inverse (
       .clk  (clk),
-      .group_rst_n(group_rst_n[GROUP_INVERSE+:FFT_GROUPS]),
-      .group_clear(path_clear_q[GROUP_INVERSE+:FFT_GROUPS]),
+      .group_rst_n(inverse_rst_n),
+      .group_clear(inverse_clear),
       .in   (product),
       .out  (correlation),
       .idle (inverse_idle)
@@ -427,8 +345,8 @@ module kg_acq
 
   kg_acq_power u_power (
       .clk          (clk),
-      .rst_n        (group_rst_n[GROUP_POWER]),
-      .clear        (path_clear_q[GROUP_POWER]),
+      .rst_n        (power_rst_n),
+      .clear        (power_clear),
       .frame        (correlation),
       .out_valid    (power_valid),
       .out_first    (power_first),
@@ -443,8 +361,8 @@ module kg_acq
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_accum (
       .clk         (clk),
-      .rst_n       (group_rst_n[GROUP_ACCUM]),
-      .clear       (path_clear_q[GROUP_ACCUM]),
+      .rst_n       (accum_rst_n),
+      .clear       (accum_clear),
       .start       (search_start),
       .size_log2   (job.size_log2),
       .block_count (job.blocks),
@@ -465,8 +383,8 @@ module kg_acq
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_peak (
       .clk          (clk),
-      .rst_n        (group_rst_n[GROUP_PEAK]),
-      .clear        (path_clear_q[GROUP_PEAK]),
+      .rst_n        (peak_rst_n),
+      .clear        (peak_clear),
       .start        (search_start),
       .size_log2    (job.size_log2),
       .window       (job.window),
@@ -481,13 +399,81 @@ module kg_acq
   );
 
   // ==========================================================================
-  // Drain after a stop
+  // Resets, port gating and path modes
   // ==========================================================================
 
-  // A stopped search or build is cleared once both transforms are empty and
-  // no replica frame is left. The accumulator and peaks are cleared with
-  // whatever they hold, and their results are dropped meanwhile.
-  assign path_idle = forward_idle && inverse_idle && !replica_busy && !build_active_q;
+  kg_acq_glue #(
+      .FFT_MAX_POINTS(FFT_MAX_POINTS),
+      .PATH_GROUPS   (PATH_GROUPS),
+      .GROUPS        (GROUPS)
+  ) u_glue (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .reset_clear              (reset_clear),
+      .reset_q                  (reset_q),
+      .control_rst_n            (control_rst_n),
+      .cache_rst_n              (cache_rst_n),
+      .doppler_rst_n            (doppler_rst_n),
+      .replica_rst_n            (replica_rst_n),
+      .spectrum_rst_n           (spectrum_rst_n),
+      .build_rst_n              (build_rst_n),
+      .power_rst_n              (power_rst_n),
+      .accum_rst_n              (accum_rst_n),
+      .peak_rst_n               (peak_rst_n),
+      .forward_rst_n            (forward_rst_n),
+      .inverse_rst_n            (inverse_rst_n),
+      .path_clear_q             (path_clear_q),
+      .doppler_clear            (doppler_clear),
+      .replica_clear            (replica_clear),
+      .spectrum_clear           (spectrum_clear),
+      .build_clear              (build_clear),
+      .power_clear              (power_clear),
+      .accum_clear              (accum_clear),
+      .peak_clear               (peak_clear),
+      .forward_clear            (forward_clear),
+      .inverse_clear            (inverse_clear),
+      .ring                     (ring),
+      .ring_inner               (ring_inner),
+      .codemem                  (codemem),
+      .codemem_inner            (codemem_inner),
+      .snapshot_records         (snapshot_records),
+      .snapshot_records_inner   (snapshot_records_inner),
+      .acq_records              (acq_records),
+      .acq_records_inner        (acq_records_inner),
+      .status                   (status),
+      .status_inner             (status_inner),
+      .job_done                 (job_done),
+      .job_done_inner           (job_done_inner),
+      .snapshot_load_ready      (snapshot_load_ready),
+      .snapshot_load_ready_inner(snapshot_load_ready_inner),
+      .load_start               (load_start),
+      .load_start_inner         (load_start_inner),
+      .job_kind                 (job.job),
+      .slot_check               (slot_check),
+      .slot_exists              (slot_exists),
+      .slot_ready               (slot_ready),
+      .code_fits                (code_fits),
+      .slot_check_done          (slot_check_done),
+      .slot_refused             (slot_refused),
+      .path_clear               (path_clear),
+      .path_draining            (path_draining),
+      .build_start              (build_start),
+      .build_cancel             (build_cancel),
+      .build_done               (build_done),
+      .search_start             (search_start),
+      .summary_valid            (summary_valid),
+      .summary_ready            (summary_ready),
+      .forward_idle             (forward_idle),
+      .inverse_idle             (inverse_idle),
+      .replica_busy             (replica_busy),
+      .cache_build_begin        (cache_build_begin),
+      .cache_build_end          (cache_build_end),
+      .search_active            (search_active),
+      .path_idle                (path_idle),
+      .mixed                    (mixed),
+      .replica                  (replica),
+      .forward_in               (forward_in)
+  );
 
   logic unused;
   assign unused = ^{accum_busy, job};

@@ -5,6 +5,7 @@
 bind kg_acq_control_path kg_acq_control_checker u_control_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .port_rst_n     (port_rst_n),
     .busy           (status.busy),
     .job_done       (job_done),
     .final_valid    (final_valid),

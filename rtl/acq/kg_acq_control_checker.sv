@@ -7,6 +7,7 @@ module kg_acq_control_checker
 (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Job
     input logic        busy,
@@ -54,7 +55,12 @@ module kg_acq_control_checker
   assert property (@(posedge clk) disable iff (!rst_n) path_clear |-> $past(path_clear_next));
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !busy && !acq_valid && !snapshot_valid && !frame_valid);
+  assert property (@(posedge clk) !rst_n |=> !acq_valid && !snapshot_valid && !frame_valid);
+
+  // The sequencer clears a cycle ahead of the rest, and can start a job in
+  // the last cycle that the rest spends in reset
+  a_idle_in_reset :
+  assert property (@(posedge clk) !port_rst_n |=> !busy);
 
   // ==========================================================================
   // Records
@@ -112,22 +118,23 @@ module kg_acq_control_checker
   // Frames
   // ==========================================================================
 
-  // A stop cuts the stream in the cycle after it
   a_frame_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   frame_valid && !frame_last && !path_clear |=> frame_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid && !frame_last |=> frame_valid);
 
   a_frame_first_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   frame_valid && frame_last && !path_clear |=> !frame_valid || frame_first);
+                   frame_valid && frame_last |=> !frame_valid || frame_first);
 
   a_frame_starts_first :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !frame_valid ##1 frame_valid |-> frame_first);
 
-  // The drain waits for an idle path, so an abort in mid-frame shows as a
-  // clear with the frame left open.
+  // ==========================================================================
+  // Search abort
+  // ==========================================================================
+
   logic frame_open_q;
+  logic search_frames_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || path_clear) begin
@@ -139,8 +146,23 @@ module kg_acq_control_checker
     end
   end
 
+  // Only a stopped search or build clears the path, so a clear after a
+  // search has closed a frame is an abort with frames in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n || search_start || build_start || job_done) begin
+      search_frames_q <= 1'b0;
+    end else if (frame_valid && frame_last) begin
+      search_frames_q <= 1'b1;
+    end
+  end
+
+  a_clear_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   path_clear |-> !frame_valid && !frame_open_q);
+
   c_abort_search :
-  cover property (@(posedge clk) disable iff (!rst_n) path_clear && frame_open_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  path_clear && search_frames_q && !frame_open_q);
 
   c_record_stall :
   cover property (@(posedge clk) disable iff (!rst_n) acq_valid && !acq_ready);

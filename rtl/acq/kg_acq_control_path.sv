@@ -11,6 +11,7 @@ module kg_acq_control_path
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Registers
     input  acq_cfg_t                                 cfg,
@@ -92,11 +93,15 @@ module kg_acq_control_path
   logic                           stream_idle;
   logic                           stream_stop;
 
+  // The sequencer takes the reset as the port sees it, while the units below
+  // clear a cycle later from their own copy. A START or ABORT in the first
+  // cycle after the release is then taken as in any other cycle. A started
+  // job reaches the units two cycles later, once they have cleared.
   kg_acq_control #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) u_control (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (port_rst_n),
       .cfg                (cfg),
       .start              (start),
       .abort_job          (abort_job),

@@ -80,14 +80,20 @@ module kg_acq_control_stream
   assign bin_start      = accept && bin_first_word;
 
   // A stop ends the stream after the frame being read, because the units
-  // downstream take whole frames only.
+  // downstream take whole frames only. The stop is kept off the read request
+  // and the snapshot address path, so a first word read in the cycle of the
+  // stop commits its whole frame.
   logic stopping_q;
+  logic stop_pending;
   logic frame_open;
+  logic stop_between;
   logic last_read;
 
+  assign stop_pending = stop || stopping_q;
   assign frame_open = word_q != '0;
+  assign stop_between = stop_pending && !frame_open && !accept;
   assign last_read = accept && frame_end &&
-      ((!training_q && block_q == block_last_q && bin_q == bin_last_q) || stopping_q);
+      ((!training_q && block_q == block_last_q && bin_q == bin_last_q) || stop_pending);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,12 +102,11 @@ module kg_acq_control_stream
     end else if (start) begin
       reading_q  <= 1'b1;
       stopping_q <= 1'b0;
-    end else if (stop && !frame_open) begin
-      reading_q <= 1'b0;
+    end else if (stop_between || last_read) begin
+      reading_q  <= 1'b0;
+      stopping_q <= 1'b0;
     end else if (stop) begin
       stopping_q <= 1'b1;
-    end else if (last_read) begin
-      reading_q <= 1'b0;
     end
   end
 
@@ -241,7 +246,7 @@ module kg_acq_control_stream
       ending_q <= 1'b0;
     end else if (start) begin
       ending_q <= 1'b0;
-    end else if ((stop && !frame_open) || last_read) begin
+    end else if (stop_between || last_read) begin
       ending_q <= 1'b1;
     end else if (done) begin
       ending_q <= 1'b0;

@@ -464,10 +464,14 @@ module kg_top
       .codemem            (codemem_client[NUM_ENGINES])
   );
 
-  // A snapshot-from-memory job runs the load engine with its own settings. A
-  // firmware start in the same cycle is lost, as a start while busy would be.
-  assign dma_load_start = load_start || acq_load_start;
-  assign dma_load_cfg   = acq_load_start ? acq_load_cfg : load_cfg;
+  kg_load_select u_load_select (
+      .firmware_start(load_start),
+      .firmware_cfg  (load_cfg),
+      .acq_start     (acq_load_start),
+      .acq_cfg       (acq_load_cfg),
+      .start         (dma_load_start),
+      .cfg           (dma_load_cfg)
+  );
 
   // ==========================================================================
   // Measurement and time

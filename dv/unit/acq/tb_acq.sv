@@ -34,29 +34,11 @@ module tb_acq #(
     end
   end
 
-  kg_if_timebase timebase ();
-  kg_if_ring_read ring ();
-  kg_if_ring_status ring_status ();
-  kg_if_raw_sample raw ();
-  kg_if_record #(.BEATS(SNAPSHOT_BEATS)) snapshot_records ();
-  kg_if_record #(.BEATS(RECORD_BEATS)) acq_records ();
+  `include "tb_acq_signals.svh"
+
   kg_if_acq_frame frames ();
 
-  acq_cfg_t                                     cfg;
-  logic                                         start = 1'b0;
-  logic                                         abort_job = 1'b0;
-  logic            [DOPPLER_BINS_MAX-1:0][31:0] doppler_list;
-  acq_status_t                                  status;
-  logic                                         job_done;
   acq_cfg_t                                     job;
-  logic                                         snapshot_load_valid;
-  logic                                         snapshot_load_ready;
-  logic            [                12:0]       snapshot_load_word;
-  logic            [          BEAT_W-1:0]       snapshot_load_data;
-  logic                                         load_start;
-  load_cfg_t                                    load_cfg;
-  logic                                         load_busy;
-  logic                                         load_error;
   logic            [                31:0]       doppler;
   logic                                         search_start;
   logic                                         build_start;
@@ -80,27 +62,9 @@ module tb_acq #(
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg                (cfg),
-      .start              (start),
-      .abort_job          (abort_job),
-      .doppler_list       (doppler_list),
-      .status             (status),
-      .job_done           (job_done),
+      .port_rst_n         (rst_n),
+      `include "tb_acq_connections.svh"
       .job                (job),
-      .timebase           (timebase),
-      .ring               (ring),
-      .ring_status        (ring_status),
-      .raw                (raw),
-      .snapshot_load_valid(snapshot_load_valid),
-      .snapshot_load_ready(snapshot_load_ready),
-      .snapshot_load_word (snapshot_load_word),
-      .snapshot_load_data (snapshot_load_data),
-      .load_start         (load_start),
-      .load_cfg           (load_cfg),
-      .load_busy          (load_busy),
-      .load_error         (load_error),
-      .snapshot_records   (snapshot_records),
-      .acq_records        (acq_records),
       .frames             (frames),
       .doppler            (doppler),
       .search_start       (search_start),

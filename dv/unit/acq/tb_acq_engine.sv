@@ -37,55 +37,21 @@ module tb_acq_engine #(
     if (errors <= ERRORS_SHOWN) $error("cycle %0d: %s", cycle, text);
   endfunction
 
-  kg_if_timebase timebase ();
-  kg_if_ring_read ring ();
-  kg_if_ring_status ring_status ();
-  kg_if_raw_sample raw ();
-  kg_if_record #(.BEATS(SNAPSHOT_BEATS)) snapshot_records ();
-  kg_if_record #(.BEATS(RECORD_BEATS)) acq_records ();
+  `include "tb_acq_signals.svh"
+
   kg_if_codemem codemem ();
 
-  acq_cfg_t                                 cfg;
-  logic                                     start = 1'b0;
-  logic                                     abort_job = 1'b0;
-  logic                                     restart = 1'b0;
-  logic        [DOPPLER_BINS_MAX-1:0][31:0] doppler_list;
-  acq_status_t                              status;
-  logic                                     job_done;
-  logic                                     snapshot_load_valid;
-  logic                                     snapshot_load_ready;
-  logic        [                12:0]       snapshot_load_word;
-  logic        [          BEAT_W-1:0]       snapshot_load_data;
-  logic                                     load_start;
-  load_cfg_t                                load_cfg;
-  logic                                     load_busy;
-  logic                                     load_error = 1'b0;
+  logic restart = 1'b0;
+
+  // The load stand-in never reports a read error
+  assign load_error = 1'b0;
 
   kg_acq #(
       .FFT_MAX_POINTS(FFT_MAX_POINTS)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg                (cfg),
-      .start              (start),
-      .abort_job          (abort_job),
-      .doppler_list       (doppler_list),
-      .status             (status),
-      .job_done           (job_done),
-      .timebase           (timebase),
-      .ring               (ring),
-      .ring_status        (ring_status),
-      .raw                (raw),
-      .snapshot_load_valid(snapshot_load_valid),
-      .snapshot_load_ready(snapshot_load_ready),
-      .snapshot_load_word (snapshot_load_word),
-      .snapshot_load_data (snapshot_load_data),
-      .load_start         (load_start),
-      .load_cfg           (load_cfg),
-      .load_busy          (load_busy),
-      .load_error         (load_error),
-      .snapshot_records   (snapshot_records),
-      .acq_records        (acq_records),
+      `include "tb_acq_connections.svh"
       .codemem            (codemem)
   );
 

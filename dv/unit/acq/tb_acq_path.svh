@@ -194,8 +194,18 @@ end
 longint build_due = -1;
 bit     build_flag;
 
-// The stand-in path is busy only while a build runs
-assign path_idle = build_due < 0;
+// The stand-in path is busy while a build runs and, with hold_for_frames
+// set, from the first sample of a search frame until PATH_LATENCY cycles
+// after its last, as the transforms are
+bit     hold_for_frames = 1'b0;
+longint frames_busy_until = -1;
+
+always @(posedge clk) begin
+  if (!rst_n) frames_busy_until = -1;
+  else if (frames.valid) frames_busy_until = cycle + PATH_LATENCY;
+end
+
+assign path_idle = build_due < 0 && !(hold_for_frames && cycle <= frames_busy_until);
 
 always @(posedge clk) begin
   build_done      <= 1'b0;

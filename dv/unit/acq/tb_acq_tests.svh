@@ -733,6 +733,8 @@ task automatic test_reset();
   end
 endtask
 
+`include "tb_acq_abort.svh"
+
 // ============================================================================
 // Sequence
 // ============================================================================
@@ -753,6 +755,7 @@ initial begin
     "errors":     test_errors();
     "reset":      test_reset();
     "throughput": test_throughput();
+    "search_abort": test_search_abort();
     "all": begin
       test_capture();
       test_decim();
