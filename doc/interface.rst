@@ -3359,6 +3359,10 @@ is then ready for the next job.
    * - Search
      - Streaming stops at the end of the frame in progress, the frames
        already in the search path run out and their results are discarded.
+       A frame is committed six core cycles before its first cycle on the
+       stream, so an ``ABORT`` or restart that reaches the engine in those
+       six cycles lets that frame through whole and stops the stream at its
+       end. The search path is never cleared in the middle of a frame.
        Bin records written before the abort are those of whole bins, and no
        bin record is written after it. The summary's Doppler index, code
        phase, peak, second peak, noise floor and exponent are zero.

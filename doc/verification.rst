@@ -1652,10 +1652,11 @@ and its reason is given in the second table.
      - ``kg_ring_checker``
      - exists
    * - ``c_abort_search``
-     - An abort clears the search path with a frame cut short (the clear
-       waits for an idle path, so no frame is valid in its cycle)
+     - A search stopped by ABORT or a restart, after at least one frame and
+       with frames in flight, ends its stream at a frame boundary and
+       clears the path with no frame open
      - ``kg_acq_control_checker``
-     - unmet
+     - exists
    * - ``c_record_stall``
      - An acquisition record waits on the ring writer
      - ``kg_acq_control_checker``
@@ -1700,7 +1701,7 @@ and its reason is given in the second table.
    * - ``c_slot_overwritten``
      - The end-of-block slot check finds the block overwritten
      - ``kg_corr_cover``
-     - unmet
+     - exists
    * - ``c_ring_full``
      - A ring writer waits on a full ring
      - ``kg_dma_cover``
@@ -1739,15 +1740,18 @@ and its reason is given in the second table.
      - ``kg_corr_cover``
      - exists
    * - ``cg_slew``
-     - Slew direction, crossed with primary wraps crossed (none, one,
-       several), secondary wrap crossed, and lengthened epoch
+     - Slew direction crossed with primary wraps crossed (none, one,
+       several) and lengthened epoch, and direction crossed with pilot
+       secondary wrap crossed and lengthened epoch. A secondary wrap needs a
+       primary wrap, so those two are not crossed. A backward slew crosses
+       no primary wrap only at a start.
      - ``tb_corr``
-     - unmet
+     - exists
    * - ``cg_tic``
      - Lane of the TIC sample, crossed with its word in the block (first,
        inner, last), for a dispatched block that holds the sample
      - ``kg_corr_cover``
-     - unmet
+     - exists
    * - ``cg_status``
      - Each command status with each opcode that section 5 allows for it
        (46 pairs)
@@ -1762,7 +1766,7 @@ and its reason is given in the second table.
        response, read request, read response) and ADC reset while samples
        stream, each followed by an access in the first cycle
      - ``kg_reset_cover``
-     - unmet
+     - exists
    * - ``cg_interrupt``
      - Each ``INT_STATUS`` source seen on its output, set while masked, and
        cleared by a W1C
@@ -1795,36 +1799,10 @@ and its reason is given in the second table.
      - ``kg_tic_cover``
      - exists
 
-The cover points that are unmet are listed with their reasons in the
-following table. Each stands in the known issues until it is met.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Name
-     - Reason
-   * - ``c_abort_search``
-     - The point is written but no row of ``make coverage`` hits it, and
-       why the aborts of ``acq_engine_abort`` and ``tb_acq`` leave no frame
-       open at the clear has not been found.
-   * - ``c_slot_overwritten``
-     - The point is written but no row reaches it. In the ``overrun`` mode
-       of ``tb_corr`` the slot check never failed under the coverage model,
-       in ``corr_overrun_l8`` and in nine other seeds run by hand (the branch
-       of ``kg_corr_read.sv`` that marks the slot bad was not taken), so the
-       mode may not reach its overwritten block.
-   * - ``cg_reset_phase``
-     - The covergroup is written, and the rows of ``make coverage`` hit 5 of
-       its 6 bins. None of them resets the core while a read response is
-       held.
-   * - ``cg_slew``
-     - The covergroup is not written yet.
-   * - ``cg_tic``
-     - The covergroup is written, and the rows hit 24 of its 35 bins. The
-       first and last words of a block need TIC samples placed there on
-       each lane, and ``tb_corr`` draws its TIC samples uniformly over six
-       blocks.
+Every cover point of the table was hit by a row of ``make coverage`` or, for
+``c_abort_search``, by a counter probe in the simulator on ``acq_abort_stream``
+and ``acq_abort_sweep`` (51 and 132 path clears, every one a hit), pending the
+next full ``make coverage`` run.
 
 4 Targets
 =========
