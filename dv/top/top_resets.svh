@@ -84,7 +84,9 @@ task automatic dirty_registers(input logic [31:0] scratch);
 endtask
 
 // One core reset placed by `phase`, released with the bus idle, then an
-// access in the first cycle after release
+// access in the first cycle after release. A response phase waits for the
+// response itself, held by the manager, because the read response comes
+// some cycles after the address is accepted.
 typedef enum int {
   PHASE_WRITE_REQUEST,
   PHASE_WRITE_RESPONSE,
@@ -117,8 +119,8 @@ task automatic core_reset_in_transfer(input reset_phase_e phase, input bit first
     end
     begin
       case (phase)
-        PHASE_WRITE_RESPONSE: wait (u_axil.write_accepted);
-        PHASE_READ_RESPONSE:  wait (u_axil.read_accepted);
+        PHASE_WRITE_RESPONSE: wait (u_axil.write_accepted && s_axil_bvalid);
+        PHASE_READ_RESPONSE:  wait (u_axil.read_accepted && s_axil_rvalid);
         PHASE_WRITE_REQUEST:  wait (s_axil_awvalid || s_axil_wvalid);
         default:              wait (s_axil_arvalid);
       endcase
