@@ -140,18 +140,19 @@ was while other changes were being made.
 
 ## Known issues
 
-- Five cover points of the test plan are unmet, each listed with its
-  reason in `doc/verification.rst`: `c_abort_search` (an abort with a
-  transform frame left open) and `c_slot_overwritten` (the engine's
-  end-of-block slot check failing) are written but reached by no row,
-  `cg_tic` hits 24 of 35 bins and `cg_reset_phase` 5 of 6, and `cg_slew` is
-  not written. Several points were redefined where the design makes the
+- Every cover point of the test plan is written. `c_slot_overwritten`,
+  `cg_slew`, `cg_tic` and `cg_reset_phase` were hit in `make coverage` runs
+  limited to the rows that reach them (`corr_overwrite_l8`,
+  `corr_tic_edges_l8`, `top_resets` and others), and `c_abort_search` by a
+  counter probe in the simulator on `acq_abort_stream` and
+  `acq_abort_sweep`. Several points were redefined where the design makes the
   planned event impossible (ingest `c_min_spacing`, `c_read_behind_load`,
-  `cg_acq_job` with 63 bins). The scheduler's `c_window_edge` binds to
-  internal signals of `kg_sched_dispatch`, so a rename there breaks the
-  coverage build. Coverage runs 11 short top rows; the other 73 top rows,
-  43 rows of further parameter sets and the model rows are not counted.
-  The loop proof is bounded at depth 112.
+  `cg_acq_job` with 63 bins, and `c_abort_search`, whose first form was a
+  clear with a frame cut short, which section 10.7 forbids). The
+  scheduler's `c_window_edge` binds to internal signals of
+  `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
+  runs 11 short top rows; the other top rows, the further parameter sets and
+  the model rows are not counted. The loop proof is bounded at depth 112.
 - `make synth` of the whole top (964,036 cells) meets 575 MHz by 20 ps by
   the layout estimate, on the replica window's chip source, and misses by
   29.7 ps in the netlist as written. The worst paths as written are the
@@ -166,10 +167,11 @@ was while other changes were being made.
   synthesis trades spare time for area, so these margins are not stable.
   The acquisition engine, the mitigation (restart to 1,071 endpoints), the
   loop, the scheduler and the time unit take their clears through
-  registered trees (`kg_clear_tree`). The front end, ingest, rings and DMA
-  do not, because their first sample or response can arrive in the
-  restart or reset cycle, and the DMA's FIFO storage still sees the reset
-  through its push term.
+  registered trees (`kg_clear_tree`). The acquisition's job sequencer takes
+  the core reset directly, so that a START or ABORT in the first cycle after
+  the release is taken. The front end, ingest, rings and DMA do not use
+  trees, because their first sample or response can arrive in the restart
+  or reset cycle.
 - `make pnr` does not pass on this tree. In its last run 12 of the 13
   units passed. The acquisition engine (309,249 cells, taken whole at its
   smallest FFT size of 4,096 points) met setup after global routing
@@ -257,9 +259,14 @@ was while other changes were being made.
   view, START acceptance, write-back and dump turns, loop configuration
   copy, status counters and window epoch reads, and to the time unit's TIC
   set, restart and PPS commands. Only the occupancy and channel rows
-  measure their sum. The acquisition engine now loses a START, ABORT or raw
-  sample given in the first cycle after its reset ends, which firmware
-  cannot cause, and takes an ABORT or restart a cycle later. The loop's
+  measure their sum. The acquisition engine takes an ABORT or a timebase restart
+  a cycle after it arrives. A raw capture passes over a raw sample that
+  arrives in the three core cycles after the engine takes its START, which
+  section 10.6 allows by naming the first sample through its count; this was
+  found by a probe, and no row measures it. No top-level row reaches the
+  acquisition engine in its first cycle after reset, because START arrives
+  through the registers at least two cycles after its write; the unit rows
+  `acq_first_cycle*` do. The loop's
   status can show old values in the first cycle after a one-cycle reset,
   before any register read can reach it.
 - `top_random_mix` reached no overrun on its seeds, mixes in no timebase
@@ -291,13 +298,18 @@ was while other changes were being made.
 - Two waivers of the mutant table are used (m006, m015), argued from the
   code and not proved by an equivalence tool. Row m005 faults a checker
   line, because it was drawn before the draw left checkers out.
-- The duplicate-block report finds testbench code that repeats RTL, among
-  others the scheduler testbench's merge reference beside
-  `kg_sched_merge.sv` and the acquisition control testbench beside
-  `kg_acq.sv`. Where a reference repeats the design it is not independent,
-  and those checks are weaker than they look. The gate-level testbenches
-  repeat the top-level testbench's port list and instantiation of
-  `kg_top`.
+- The duplicate-block report still pairs testbench text with RTL where it
+  is a port or connection list: the gate-level stand-in `tb_gates_top.sv`
+  declares the ports of `kg_top`, and the acquisition control testbench
+  connects `kg_acq_control_path` as `kg_acq.sv` does. The scheduler
+  testbench's stage-merge reference is written per field from the
+  precedence of the interface specification and no longer repeats the merge
+  RTL. The report does not read `.svh` files.
+- An ABORT is seen by the acquisition checker's cover point without the
+  abort signal itself, so `c_abort_search` cannot tell an abort in the
+  stream from one after the stream's natural end. The six-cycle frame
+  commitment of section 10.7 is tested with frames back to back only, not
+  with a gap held by the bin credit.
 - `kg_sched.sv` holds 627, `kg_cmdq.sv` 622 and `kg_regs.sv` 613 lines of
   logic, just past the house limit of about 600, after the resets and
   retiming added to the first two.
