@@ -23,7 +23,6 @@ module kg_loop_cordic
 );
 
   localparam int SHIFT_W = 7;
-  localparam int LENGTH_W = 7;
   localparam logic [ANGLE_W-1:0] HALF_CYCLE = ANGLE_W'(1) << (ANGLE_W - 1);
   localparam logic signed [ANGLE_W-1:0] QUOTIENT_MAX = ANGLE_W'(32767);
 
@@ -98,41 +97,54 @@ module kg_loop_cordic
   // Normalization
   // ==========================================================================
 
-  lane_t                largest_lane_q;
-  logic  [CORDIC_W-1:0] largest_q;
-  lane_t                length_lane_q;
-  logic  [LENGTH_W-1:0] length_q;
-  lane_t                normal_q;
-
-  always_ff @(posedge clk) begin
-    largest_lane_q <= quadrant_q;
-    largest_q      <= (quadrant_q.x >= other_q) ? quadrant_q.x : other_q;
-  end
-
-  always_ff @(posedge clk) begin
-    length_lane_q <= largest_lane_q;
-    length_q      <= bit_length(64'(largest_q));
-  end
-
   // The largest of |x| and |y| is brought to [2^31, 2^32). Only a division
-  // of sums above 2^32 shifts right.
-  logic signed [SHIFT_W-1:0] left;
-  logic        [SHIFT_W-1:0] right;
+  // of sums above 2^32 shifts right. The larger magnitude has the bit length
+  // of the OR of both, so no compare is needed ahead of the priority encoder.
+  // The shift is taken in two stages, whole bytes first, so that neither has
+  // the shift amount's wide fan-out ahead of a full barrel shifter.
+  lane_t                     length_lane_q;
+  logic signed [SHIFT_W-1:0] left_q;
+  lane_t                     coarse_q;
+  lane_t                     normal_q;
 
-  assign left  = SHIFT_W'(32) - SHIFT_W'(length_q);
-  assign right = -left;
+  always_ff @(posedge clk) begin
+    length_lane_q <= quadrant_q;
+    left_q        <= SHIFT_W'(32) - SHIFT_W'(bit_length(64'(quadrant_q.x | other_q)));
+  end
 
+  // Coarse step, the whole right shift or the left shift in bytes
+  logic [SHIFT_W-1:0] right;
+  logic [SHIFT_W-1:0] left_bytes;
+
+  assign right      = -left_q;
+  assign left_bytes = {left_q[SHIFT_W-1:3], 3'b000};
+
+  lane_t coarse;
+
+  always_comb begin
+    coarse       = length_lane_q;
+    coarse.shift = left_q;
+    if (left_q[SHIFT_W-1]) begin
+      coarse.x = length_lane_q.x >>> right;
+      coarse.y = length_lane_q.y >>> right;
+    end else begin
+      coarse.x = length_lane_q.x <<< left_bytes;
+      coarse.y = length_lane_q.y <<< left_bytes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    coarse_q <= coarse;
+  end
+
+  // Fine step, the left shift of up to seven bits
   lane_t normal;
 
   always_comb begin
-    normal       = length_lane_q;
-    normal.shift = left;
-    if (left[SHIFT_W-1]) begin
-      normal.x = length_lane_q.x >>> right;
-      normal.y = length_lane_q.y >>> right;
-    end else begin
-      normal.x = length_lane_q.x <<< left;
-      normal.y = length_lane_q.y <<< left;
+    normal = coarse_q;
+    if (!coarse_q.shift[SHIFT_W-1]) begin
+      normal.x = coarse_q.x <<< coarse_q.shift[2:0];
+      normal.y = coarse_q.y <<< coarse_q.shift[2:0];
     end
   end
 

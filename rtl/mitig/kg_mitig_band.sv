@@ -84,7 +84,7 @@ module kg_mitig_band
   // Window statistics
   // ==========================================================================
 
-  // The input power of a window is settled five cycles after its last sample
+  // The input power of a window is settled six cycles after its last sample
   // enters the blanker, and the notch frequencies three cycles after it
   // leaves the notches. Both are before that sample leaves the requantizer.
   kg_mitig_window #(

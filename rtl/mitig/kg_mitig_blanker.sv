@@ -23,8 +23,6 @@ module kg_mitig_blanker
   // ==========================================================================
 
   localparam int SPLIT_W = 7;
-  localparam int LOW_PRODUCT_W = DFE_W + SPLIT_W + 1;
-  localparam int HIGH_PRODUCT_W = DFE_W + DFE_W - SPLIT_W;
   localparam int SQUARE_W = 2 * DFE_W - 1;
   localparam int POWER_SUM_W = SQUARE_W + 1 + $clog2(WINDOW_SAMPLES);
   localparam int POWER_LOW_W = POWER_SUM_W / 2;
@@ -224,30 +222,58 @@ module kg_mitig_blanker
   // Input power: squares in two stages
   // ==========================================================================
 
-  // Each square is split on bit 7 of the multiplier so that no stage holds a
-  // full 14 x 14 multiply.
-  logic signed [ LOW_PRODUCT_W-1:0] low_product_i;
-  logic signed [ LOW_PRODUCT_W-1:0] low_product_q;
-  logic signed [HIGH_PRODUCT_W-1:0] high_product_i;
-  logic signed [HIGH_PRODUCT_W-1:0] high_product_q;
+  // A square is formed from the stage 1 magnitude, split on bit 7, as
+  // (a * 2^7 + b)^2 = a^2 * 2^14 + a * b * 2^8 + b^2. Each stage then holds
+  // a 7 x 7 product or one add, and the input port reaches no multiplier.
+  localparam int HALF_W = DFE_W - SPLIT_W;
+  localparam int HALF_PRODUCT_W = 2 * HALF_W;
+  localparam int CROSS_SHIFT = SPLIT_W + 1;
+
+  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [HALF_PRODUCT_W-1:0] half_product_t;
+
+  function automatic half_product_t half_multiply(input half_t left, input half_t right);
+    half_multiply = half_product_t'(left) * half_product_t'(right);
+  endfunction
+
+  half_t         upper_i;
+  half_t         upper_q;
+  half_t         lower_i;
+  half_t         lower_q;
+  half_product_t upper_square_i;
+  half_product_t upper_square_q;
+  half_product_t cross_product_i;
+  half_product_t cross_product_q;
+  half_product_t lower_square_i;
+  half_product_t lower_square_q;
+
+  assign upper_i = stage1_magnitude_i[DFE_W-1:SPLIT_W];
+  assign upper_q = stage1_magnitude_q[DFE_W-1:SPLIT_W];
+  assign lower_i = stage1_magnitude_i[SPLIT_W-1:0];
+  assign lower_q = stage1_magnitude_q[SPLIT_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      low_product_i  <= sample_in.i * $signed({1'b0, sample_in.i[SPLIT_W-1:0]});
-      low_product_q  <= sample_in.q * $signed({1'b0, sample_in.q[SPLIT_W-1:0]});
-      high_product_i <= sample_in.i * $signed(sample_in.i[DFE_W-1:SPLIT_W]);
-      high_product_q <= sample_in.q * $signed(sample_in.q[DFE_W-1:SPLIT_W]);
+    if (stage1_valid) begin
+      upper_square_i  <= half_multiply(upper_i, upper_i);
+      upper_square_q  <= half_multiply(upper_q, upper_q);
+      cross_product_i <= half_multiply(upper_i, lower_i);
+      cross_product_q <= half_multiply(upper_q, lower_q);
+      lower_square_i  <= half_multiply(lower_i, lower_i);
+      lower_square_q  <= half_multiply(lower_q, lower_q);
     end
   end
 
-  // A square is never negative, so its sign bit is dropped.
+  // The square of -2^13 is 2^26, so the upper square never passes 13 bits
+  // and the square fits SQUARE_W unsigned.
   logic [SQUARE_W-1:0] square_i;
   logic [SQUARE_W-1:0] square_q;
 
   always_ff @(posedge clk) begin
-    if (stage1_valid) begin
-      square_i <= SQUARE_W'((SQUARE_W'(high_product_i) << SPLIT_W) + SQUARE_W'(low_product_i));
-      square_q <= SQUARE_W'((SQUARE_W'(high_product_q) << SPLIT_W) + SQUARE_W'(low_product_q));
+    if (stage2_valid) begin
+      square_i <= SQUARE_W'({upper_square_i, lower_square_i})
+          + (SQUARE_W'(cross_product_i) << CROSS_SHIFT);
+      square_q <= SQUARE_W'({upper_square_q, lower_square_q})
+          + (SQUARE_W'(cross_product_q) << CROSS_SHIFT);
     end
   end
 
@@ -276,8 +302,8 @@ module kg_mitig_blanker
       high_valid       <= 1'b0;
       high_window_last <= 1'b0;
     end else begin
-      high_valid       <= stage2_valid;
-      high_window_last <= stage2_valid && held_window_last;
+      high_valid       <= stage3_valid;
+      high_window_last <= stage3_valid && held_window_last;
     end
   end
 
@@ -287,7 +313,7 @@ module kg_mitig_blanker
       carry         <= '0;
       square_high_i <= '0;
       square_high_q <= '0;
-    end else if (stage2_valid) begin
+    end else if (stage3_valid) begin
       power_low     <= low_sum[POWER_LOW_W-1:0];
       carry         <= low_sum[POWER_LOW_W+:CARRY_W];
       square_high_i <= square_i[SQUARE_W-1:POWER_LOW_W];

@@ -67,11 +67,18 @@ module kg_mitig_requant
   // ==========================================================================
 
   // The sample is split on bit 7 and the scale into 4-bit slices, so that a
-  // stage holds only a 7 x 4 product behind the wide fan-out of the scale.
-  // The index and flags are held once per sample rather than staged, because
-  // samples of a band come at least 12 cycles apart and this module holds at
-  // most one of them.
+  // stage holds only a 7 x 4 product. The index and flags are held once per
+  // sample rather than staged, because samples of a band come at least 12
+  // cycles apart and this module holds at most one of them.
+  localparam int COPIES = 4;
+  localparam int COPY_LOW_I = 0;
+  localparam int COPY_LOW_Q = 1;
+  localparam int COPY_HIGH_I = 2;
+  localparam int COPY_HIGH_Q = 3;
+
   logic   [SCALE_W-1:0] scale_current;
+  logic   [SCALE_W-1:0] scale_next;
+  logic                 scale_load;
   logic                 stage1_valid;
   logic                 held_first;
   logic                 held_blanked;
@@ -80,10 +87,31 @@ module kg_mitig_requant
   part_t                low_part_q    [SLICES];
   part_t                high_part_i   [SLICES];
   part_t                high_part_q   [SLICES];
-  logic   [SLICE_W-1:0] scale_slice   [SLICES];
+  logic   [SLICE_W-1:0] scale_slice   [COPIES] [SLICES];
 
-  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    assign scale_slice[slice] = scale_current[slice*SLICE_W+:SLICE_W];
+  // Each of the four products of a slice reads its own copy of the scale,
+  // because one register driving all of them was the slowest net of the
+  // band. The copies load with the scale and are kept apart by dont_touch,
+  // or synthesis merges them.
+  (* dont_touch = "true" *)
+  logic   [SCALE_W-1:0] scale_copy    [COPIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        scale_copy[copy] <= '0;
+      end
+    end else if (scale_load) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        scale_copy[copy] <= scale_next;
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      assign scale_slice[copy][slice] = scale_copy[copy][slice*SLICE_W+:SLICE_W];
+    end
   end
 
   function automatic part_t low_part(input logic [SPLIT_W-1:0] half,
@@ -109,12 +137,21 @@ module kg_mitig_requant
       held_first   <= sample_in.first;
       held_blanked <= sample_in.blanked;
       held_index   <= sample_in.index;
-      for (int slice = 0; slice < SLICES; slice++) begin
-        low_part_i[slice]  <= low_part(sample_in.i[SPLIT_W-1:0], scale_slice[slice]);
-        low_part_q[slice]  <= low_part(sample_in.q[SPLIT_W-1:0], scale_slice[slice]);
-        high_part_i[slice] <= high_part(sample_in.i[DFE_W-1:SPLIT_W], scale_slice[slice]);
-        high_part_q[slice] <= high_part(sample_in.q[DFE_W-1:SPLIT_W], scale_slice[slice]);
-      end
+    end
+  end
+
+  // The products load on every cycle, so that no enable sits behind the
+  // multiplier. Stage 2 reads them only in the cycle after a load.
+  always_ff @(posedge clk) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      low_part_i[slice] <= low_part(sample_in.i[SPLIT_W-1:0], scale_slice[COPY_LOW_I][slice]);
+      low_part_q[slice] <= low_part(sample_in.q[SPLIT_W-1:0], scale_slice[COPY_LOW_Q][slice]);
+      high_part_i[slice] <= high_part(
+          sample_in.i[DFE_W-1:SPLIT_W], scale_slice[COPY_HIGH_I][slice]
+      );
+      high_part_q[slice] <= high_part(
+          sample_in.q[DFE_W-1:SPLIT_W], scale_slice[COPY_HIGH_Q][slice]
+      );
     end
   end
 
@@ -263,19 +300,17 @@ module kg_mitig_requant
     end
   end
 
+  assign scale_load = restart || adapt_pending;
+  assign scale_next = (restart || !adaptive_setting) ? scale : scale_adapted;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scale_current    <= '0;
       adaptive_setting <= 1'b0;
       low_setting      <= '0;
       high_setting     <= '0;
-    end else if (restart) begin
-      scale_current    <= scale;
-      adaptive_setting <= scale_adaptive;
-      low_setting      <= scale_low;
-      high_setting     <= scale_high;
-    end else if (adapt_pending) begin
-      scale_current    <= adaptive_setting ? scale_adapted : scale;
+    end else if (scale_load) begin
+      scale_current    <= scale_next;
       adaptive_setting <= scale_adaptive;
       low_setting      <= scale_low;
       high_setting     <= scale_high;
