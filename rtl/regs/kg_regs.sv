@@ -46,11 +46,11 @@ module kg_regs
     input  logic                     load_error,
 
     // Acquisition
-    output acq_cfg_t       acq_cfg,
-    output logic           acq_start,
-    output logic           acq_abort,
-    input  acq_status_t    acq_status,
-    input  logic           acq_done,
+    output acq_cfg_t    acq_cfg,
+    output logic        acq_start,
+    output logic        acq_abort,
+    input  acq_status_t acq_status,
+    input  logic        acq_done,
 
     // Time
     output time_cfg_t     time_cfg,
@@ -84,13 +84,6 @@ module kg_regs
   localparam int BW_WORD_W = $clog2(BANDWIDTH_WORDS);
   localparam int DOPPLER_W = $clog2(DOPPLER_BINS_MAX);
   localparam int WINDOW_WORD_W = 6;
-
-  function automatic logic [31:0] merge_bytes(
-      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
-    for (int b = 0; b < 4; b++) begin
-      merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-  endfunction
 
   // ==========================================================================
   // Front end
@@ -261,108 +254,32 @@ module kg_regs
     end
   end
 
-  // Bandwidth table
-  logic [       BW_ENTRY_W-1:0]                            bw_entry_q;
-  logic [        BW_WORD_W-1:0]                            bw_word_q;
-  logic [                 31:0]                            bw_read_q;
-  logic                                                    bw_write_q;
-  logic [       BW_ENTRY_W-1:0]                            bw_write_entry_q;
-  logic [        BW_WORD_W-1:0]                            bw_write_word_q;
-  logic [                 31:0]                            bw_write_data_q;
-  logic [BANDWIDTH_ENTRIES-1:0][BANDWIDTH_WORDS-1:0][31:0] bandwidth_q;
-  logic                                                    bw_access;
-  logic                                                    bw_write;
+  // Bandwidth table and Doppler list
+  logic [BW_ENTRY_W-1:0] bw_entry_q;
+  logic [ BW_WORD_W-1:0] bw_word_q;
+  logic [          31:0] bw_read_q;
+  logic [ DOPPLER_W-1:0] doppler_index_q;
+  logic [          31:0] doppler_read_q;
 
-  assign bw_access = decode_valid_q && special_q == SPECIAL_BW_DATA;
-  assign bw_write  = bw_access && decode_write_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bw_entry_q <= '0;
-      bw_word_q  <= '0;
-      bw_write_q <= 1'b0;
-    end else begin
-      bw_write_q <= bw_write;
-      if (execute_write && special_q == SPECIAL_BW_SELECT && decode_strobe_q[0]) begin
-        bw_entry_q <= decode_wdata_q[BW_ENTRY_W-1:0];
-        bw_word_q  <= decode_wdata_q[4+:BW_WORD_W];
-      end
-      if (bw_access) begin
-        bw_word_q <= bw_word_q + 1'b1;
-      end
-    end
-  end
-
-  // Table writes take one more stage to keep the wide write decode off the
-  // address decode. Accesses are at least six cycles apart, so the write
-  // and the read-ahead below both land before the next access.
-  always_ff @(posedge clk) begin
-    if (bw_write) begin
-      bw_write_entry_q <= bw_entry_q;
-      bw_write_word_q  <= bw_word_q;
-      bw_write_data_q  <= merge_bytes(bw_read_q, decode_wdata_q, decode_strobe_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bandwidth_q <= '0;
-    end else if (bw_write_q) begin
-      bandwidth_q[bw_write_entry_q][bw_write_word_q] <= bw_write_data_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bw_read_q <= bandwidth_q[bw_entry_q][bw_word_q];
-  end
-
-  // Doppler list
-  logic [       DOPPLER_W-1:0]       doppler_index_q;
-  logic [                31:0]       doppler_read_q;
-  logic                              doppler_write_q;
-  logic [       DOPPLER_W-1:0]       doppler_write_index_q;
-  logic [                31:0]       doppler_write_data_q;
-  logic [DOPPLER_BINS_MAX-1:0][31:0] doppler_q;
-  logic                              doppler_read;
-  logic                              doppler_write;
-
-  assign doppler_read  = execute_read && special_q == SPECIAL_DOPPLER_DATA;
-  assign doppler_write = execute_write && special_q == SPECIAL_DOPPLER_DATA && !acq_busy;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      doppler_index_q <= '0;
-      doppler_write_q <= 1'b0;
-    end else begin
-      doppler_write_q <= doppler_write;
-      if (execute_write && special_q == SPECIAL_DOPPLER_INDEX && decode_strobe_q[0] &&
-          !acq_busy) begin
-        doppler_index_q <= decode_wdata_q[DOPPLER_W-1:0];
-      end
-      if (doppler_read || doppler_write) begin
-        doppler_index_q <= doppler_index_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (doppler_write) begin
-      doppler_write_index_q <= doppler_index_q;
-      doppler_write_data_q  <= merge_bytes(doppler_read_q, decode_wdata_q, decode_strobe_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      doppler_q <= '0;
-    end else if (doppler_write_q) begin
-      doppler_q[doppler_write_index_q] <= doppler_write_data_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    doppler_read_q <= doppler_q[doppler_index_q];
-  end
+  kg_regs_tables u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .decode_valid   (decode_valid_q),
+      .decode_write   (decode_write_q),
+      .execute_read   (execute_read),
+      .execute_write  (execute_write),
+      .special        (special_q),
+      .decode_wdata   (decode_wdata_q),
+      .decode_strobe  (decode_strobe_q),
+      .acq_busy       (acq_busy),
+      .bw_entry       (bw_entry_q),
+      .bw_word        (bw_word_q),
+      .bw_rdata       (bw_read_q),
+      .bandwidth_table(bandwidth_table),
+      .doppler_index  (doppler_index_q),
+      .doppler_rdata  (doppler_read_q),
+      .doppler_list   (doppler_list)
+  );
 
   // Pulses and sticky flags
   logic                   engine_clear_q;
@@ -646,82 +563,25 @@ module kg_regs
     end
   end
 
-  assign access_done               = short_done_q || indirect_done;
-  assign access_error              = short_done_q ? short_error_q : indirect_error;
-  assign access_rdata              = short_done_q ? short_rdata_q : indirect_rdata;
+  assign access_done  = short_done_q || indirect_done;
+  assign access_error = short_done_q ? short_error_q : indirect_error;
+  assign access_rdata = short_done_q ? short_rdata_q : indirect_rdata;
 
   // ==========================================================================
   // Configuration outputs
   // ==========================================================================
 
-  assign ingest_cfg.sample_enable  = rw_q[RW_SAMPLE_CTRL][0];
-  assign ingest_cfg.stop_timeout   = rw_q[RW_SAMPLE_TIMEOUT][23:0];
-  assign ingest_cfg.histogram_log2 = rw_q[RW_HIST_CTRL][4:0];
-  assign ingest_cfg.agc_loop       = rw_q[RW_AGC_CTRL][1:0];
-  assign ingest_cfg.agc_step       = rw_q[RW_AGC_CTRL][11:8];
-  assign ingest_cfg.agc_manual     = rw_q[RW_AGC_CTRL][31:16];
-  assign ingest_cfg.agc_low        = rw_q[RW_AGC_THRESHOLD][15:0];
-  assign ingest_cfg.agc_high       = rw_q[RW_AGC_THRESHOLD][31:16];
-
-  for (genvar b = 0; b < BANDS; b++) begin : gen_band_cfg
-    localparam int BASE = RW_MIT + MIT_FIELDS * b;
-
-    assign dfe_cfg.nco_frequency[b]     = rw_q[RW_FE_NCO+b];
-
-    assign mitig_cfg[b].blank_threshold = rw_q[BASE+MIT_BLANK][14:0];
-    assign mitig_cfg[b].blank_enable    = rw_q[BASE+MIT_BLANK][15];
-    assign mitig_cfg[b].blank_hold      = rw_q[BASE+MIT_BLANK][25:16];
-    assign mitig_cfg[b].notch_enable    = rw_q[BASE+MIT_NOTCH][1:0];
-    assign mitig_cfg[b].notch_mu_shift  = rw_q[BASE+MIT_NOTCH][7:4];
-    assign mitig_cfg[b].scale           = rw_q[BASE+MIT_SCALE][11:0];
-    assign mitig_cfg[b].scale_adaptive  = rw_q[BASE+MIT_SCALE][12];
-    assign mitig_cfg[b].scale_low       = rw_q[BASE+MIT_LIMITS][10:0];
-    assign mitig_cfg[b].scale_high      = rw_q[BASE+MIT_LIMITS][26:16];
-  end
-
-  for (genvar r = 0; r < RINGS; r++) begin : gen_ring_cfg
-    localparam int BASE = RW_RING + RING_FIELDS * r;
-
-    assign ring_cfg[r].base         = {rw_q[BASE+RING_BASE_HI][7:0], rw_q[BASE+RING_BASE_LO]};
-    assign ring_cfg[r].size_log2    = rw_q[BASE+RING_SIZE][4:0];
-    assign ring_cfg[r].enable       = rw_q[BASE+RING_CTRL][0];
-    assign ring_cfg[r].read_pointer = rw_q[BASE+RING_READ][RING_PTR_W-1:0];
-    assign ring_cfg[r].irq_count    = rw_q[BASE+RING_IRQ_COUNT][15:0];
-    assign ring_cfg[r].irq_timeout  = rw_q[BASE+RING_IRQ_TIMEOUT][23:0];
-  end
-
-  assign load_cfg.address     = {rw_q[RW_LOAD_ADDR_HI][7:0], rw_q[RW_LOAD_ADDR_LO]};
-  assign load_cfg.words       = rw_q[RW_LOAD_WORDS][13:0];
-  assign load_cfg.target_word = rw_q[RW_LOAD_TARGET][12:0];
-  assign load_cfg.to_snapshot = load_target_q;
-
-  assign acq_cfg.bin_records  = rw_q[RW_ACQ_CTRL][2];
-  assign acq_cfg.job          = acq_job_e'(rw_q[RW_ACQ_CTRL][6:4]);
-  assign acq_cfg.source       = rw_q[RW_ACQ_CTRL][9:8];
-  assign acq_cfg.raw_l5       = rw_q[RW_ACQ_CTRL][10];
-  assign acq_cfg.size_log2    = rw_q[RW_ACQ_SIZE][3:0];
-  assign acq_cfg.blocks       = rw_q[RW_ACQ_SIZE][11:8];
-  assign acq_cfg.doppler_bins = rw_q[RW_ACQ_SIZE][21:16];
-  assign acq_cfg.mixer        = rw_q[RW_ACQ_MIXER];
-  assign acq_cfg.decimation   = rw_q[RW_ACQ_DECIM];
-  assign acq_cfg.length       = rw_q[RW_ACQ_LENGTH][16:0];
-  assign acq_cfg.cache_slot   = rw_q[RW_ACQ_CACHE][3:0];
-  assign acq_cfg.window       = rw_q[RW_ACQ_WINDOW][13:0];
-  assign acq_cfg.address      = {rw_q[RW_ACQ_ADDR_HI][7:0], rw_q[RW_ACQ_ADDR_LO]};
-
-  for (genvar w = 0; w < 8; w++) begin : gen_acq_code
-    assign acq_cfg.code[w] = rw_q[RW_ACQ_CODE+w];
-  end
-
-  assign time_cfg.tic_periodic       = rw_q[RW_TIC_CTRL][0];
-  assign time_cfg.tic_period         = rw_q[RW_TIC_PERIOD];
-  assign time_cfg.tic_next           = {rw_q[RW_TIC_NEXT_HI], rw_q[RW_TIC_NEXT_LO]};
-  assign time_cfg.event_enable       = rw_q[RW_EVENT_CTRL][0];
-  assign time_cfg.pps_enable         = rw_q[RW_PPS_CTRL][0];
-  assign time_cfg.pps_period         = rw_q[RW_PPS_PERIOD];
-  assign time_cfg.pps_fraction       = rw_q[RW_PPS_FRACTION];
-  assign time_cfg.pps_width          = rw_q[RW_PPS_WIDTH];
-  assign time_cfg.pps_start          = {rw_q[RW_PPS_START_HI], rw_q[RW_PPS_START_LO]};
+  kg_regs_config u_config (
+      .rw_q       (rw_q),
+      .load_target(load_target_q),
+      .ingest_cfg (ingest_cfg),
+      .dfe_cfg    (dfe_cfg),
+      .mitig_cfg  (mitig_cfg),
+      .ring_cfg   (ring_cfg),
+      .load_cfg   (load_cfg),
+      .acq_cfg    (acq_cfg),
+      .time_cfg   (time_cfg)
+  );
 
   assign time_command.refused_clear  = refused_clear_q;
   assign time_command.tic_arm        = tic_arm_q;
@@ -730,8 +590,6 @@ module kg_regs
   assign time_command.pps_step       = pps_step_q;
   assign time_command.pps_step_value = pps_step_value_q;
 
-  assign bandwidth_table             = bandwidth_q;
-  assign doppler_list                = doppler_q;
   assign engine_clear                = engine_clear_q;
   assign load_start                  = load_start_q;
   assign acq_start                   = acq_start_q;

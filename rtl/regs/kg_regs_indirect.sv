@@ -4,6 +4,7 @@
 
 module kg_regs_indirect
   import kg_pkg::*;
+  import kg_regs_pkg::merge_bytes;
 #(
     parameter int WINDOW_SELECT_W = CHANNEL_W,
     parameter int WINDOW_WORD_W   = 6
@@ -37,13 +38,6 @@ module kg_regs_indirect
     STATE_WINDOW_REQUEST  = 3'd3,
     STATE_WINDOW_WAIT     = 3'd4
   } state_e;
-
-  function automatic logic [31:0] merge_bytes(
-      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
-    for (int b = 0; b < 4; b++) begin
-      merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-  endfunction
 
   state_e                         state_q;
   logic                           command_valid_q;

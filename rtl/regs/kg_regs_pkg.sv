@@ -221,4 +221,15 @@ package kg_regs_pkg;
   localparam logic [3:0] REGION_LOAD = 4'hA;
   localparam logic [3:0] REGION_INTERRUPT = 4'hB;
 
+  // ==========================================================================
+  // Byte strobes
+  // ==========================================================================
+
+  function automatic logic [31:0] merge_bytes(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
+    for (int b = 0; b < 4; b++) begin
+      merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+  endfunction
+
 endpackage

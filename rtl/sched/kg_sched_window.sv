@@ -51,36 +51,41 @@ module kg_sched_window
     ST_READ,
     ST_DATA,
     ST_EPOCH,
+    ST_STATUS,
     ST_RESPOND
   } state_e;
 
-  state_e                       state_q;
-  logic                         write_q;
-  logic   [CHANNEL_W-1:0]       channel_q;
-  logic   [          5:0]       word_q;
-  logic   [         31:0]       wdata_q;
-  logic   [         31:0]       rdata_q;
-  logic                         error_q;
-  logic                         in_range;
-  logic                         cfg_word;
-  logic                         state_word;
-  logic   [     CH_W-1:0]       index;
+  state_e                             state_q;
+  logic                               write_q;
+  logic         [CHANNEL_W-1:0]       channel_q;
+  logic         [          5:0]       word_q;
+  logic         [         31:0]       wdata_q;
+  logic         [         31:0]       rdata_q;
+  logic                               epoch_low_zero_q;
+  loop_status_t                       loop_status_q;
+  logic                               error_q;
+  logic                               in_range;
+  logic                               cfg_word;
+  logic                               state_word;
+  logic                               status_read;
+  logic         [     CH_W-1:0]       index;
 
   // Copies of the channel for the flag selects and for the loop engine's
   // status select, each with a large fan-out of its own
   (* keep = "true" *)
-  logic   [     CH_W-1:0]       select_q;
+  logic         [     CH_W-1:0]       select_q;
   (* keep = "true" *)
-  logic   [CHANNEL_W-1:0]       status_channel_q;
+  logic         [CHANNEL_W-1:0]       status_channel_q;
 
   // Row padded to 32 words, so that the word index never reads past it
-  logic   [         31:0][31:0] cfg_padded;
+  logic         [         31:0][31:0] cfg_padded;
 
-  assign cfg_padded = (32 * 32)'(read_cfg);
-  assign index      = select_q;
-  assign in_range   = (32'(channel_q) < NUM_CHANNELS);
-  assign cfg_word   = (32'(word_q) < CFG_WORDS);
-  assign state_word = (word_q >= 6'(WORD_EPOCH)) && (word_q <= 6'(WORD_CARRIER_RATE));
+  assign cfg_padded  = (32 * 32)'(read_cfg);
+  assign index       = select_q;
+  assign in_range    = (32'(channel_q) < NUM_CHANNELS);
+  assign cfg_word    = (32'(word_q) < CFG_WORDS);
+  assign state_word  = (word_q >= 6'(WORD_EPOCH)) && (word_q <= 6'(WORD_CARRIER_RATE));
+  assign status_read = in_range && !write_q && word_q == 6'(WORD_STATE);
 
   // ==========================================================================
   // Sequencer
@@ -96,6 +101,8 @@ module kg_sched_window
         ST_DECIDE: begin
           if (!in_range) begin
             state_q <= ST_RESPOND;
+          end else if (status_read) begin
+            state_q <= ST_STATUS;
           end else if (write_q) begin
             state_q <= (!window_active[index] && cfg_word) ? ST_READ : ST_RESPOND;
           end else begin
@@ -103,10 +110,11 @@ module kg_sched_window
           end
         end
 
-        ST_READ:  if (read_grant) state_q <= ST_DATA;
-        ST_DATA:  state_q <= (!write_q && word_q == 6'(WORD_EPOCH)) ? ST_EPOCH : ST_RESPOND;
-        ST_EPOCH: state_q <= ST_RESPOND;
-        default:  state_q <= ST_IDLE;
+        ST_READ:   if (read_grant) state_q <= ST_DATA;
+        ST_DATA:   state_q <= (!write_q && word_q == 6'(WORD_EPOCH)) ? ST_EPOCH : ST_RESPOND;
+        ST_EPOCH:  state_q <= ST_RESPOND;
+        ST_STATUS: state_q <= ST_RESPOND;
+        default:   state_q <= ST_IDLE;
       endcase
     end
   end
@@ -124,12 +132,18 @@ module kg_sched_window
     if (state_q == ST_DECIDE) begin
       rdata_q <= '0;
       error_q <= in_range && write_q && window_active[index];
-      if (in_range && !write_q && word_q == 6'(WORD_STATE)) begin
+      if (status_read) begin
         rdata_q[0]    <= channel_active[index];
         rdata_q[3:1]  <= last_reason[index];
         rdata_q[15:8] <= overrun_stops[index];
-        rdata_q[29:16] <= loop_status;
       end
+    end
+
+    // The loop fields come from the loop engine's lookup on status_channel.
+    // They are registered bare and merged a cycle later, to keep logic off
+    // that path between the units.
+    if (state_q == ST_STATUS) begin
+      rdata_q[29:16] <= loop_status_q;
     end
 
     // A channel can be started between the read and the write, so the write
@@ -140,6 +154,7 @@ module kg_sched_window
       end else if (cfg_word) begin
         rdata_q <= cfg_padded[5'(word_q)];
       end else begin
+        epoch_low_zero_q <= (read_epoch[15:0] == '0);
         case (word_q)
           6'(WORD_EPOCH):     rdata_q <= read_epoch;
           6'(WORD_CODE_RATE): rdata_q <= read_code_rate;
@@ -149,10 +164,16 @@ module kg_sched_window
     end
 
     // The epoch in progress is one below the stored one. It is taken a
-    // cycle after the read, off the RAM outputs.
+    // cycle after the read, off the RAM outputs, with the borrow into the
+    // upper half found at the read to keep each half's chain to 16 bits.
     if (state_q == ST_EPOCH) begin
-      rdata_q <= rdata_q - 1'b1;
+      rdata_q[15:0]  <= rdata_q[15:0] - 1'b1;
+      rdata_q[31:16] <= rdata_q[31:16] - 16'(epoch_low_zero_q);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    loop_status_q <= loop_status;
   end
 
   // ==========================================================================

@@ -1,0 +1,70 @@
+// ============================================================================
+// kg_sched_requests.sv : stage requests toward the command queue
+// ============================================================================
+
+module kg_sched_requests
+  import kg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer requests, which take precedence
+    input  logic                           control_valid,
+    output logic                           control_grant,
+    input  stage_request_e                 control_kind,
+    input  logic           [CHANNEL_W-1:0] control_channel,
+    input  logic           [  EPOCH_W-1:0] control_epoch,
+
+    // Write-back requests
+    input logic                           wb_push,
+    input stage_request_e                 wb_kind,
+    input logic           [CHANNEL_W-1:0] wb_channel,
+    input logic           [  EPOCH_W-1:0] wb_epoch,
+
+    output logic                 queue_ready,
+    output logic                 push,
+    output logic [CHANNEL_W-1:0] push_channel,
+
+    // Command queue side
+    output logic                           request_valid,
+    input  logic                           request_ready,
+    output stage_request_e                 request_kind,
+    output logic           [CHANNEL_W-1:0] request_channel,
+    output logic           [  EPOCH_W-1:0] request_epoch
+);
+
+  localparam int REQUEST_W = $bits(stage_request_e) + CHANNEL_W + EPOCH_W;
+
+  logic [REQUEST_W-1:0] push_data;
+  logic [REQUEST_W-1:0] pop_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [          2:0] count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign control_grant = control_valid && queue_ready;
+  assign push = control_grant || wb_push;
+  assign push_channel = control_valid ? control_channel : wb_channel;
+  assign push_data = control_valid ?
+      {control_kind, control_channel, control_epoch} :
+      {wb_kind, wb_channel, wb_epoch};
+
+  kg_fifo #(
+      .WIDTH(REQUEST_W),
+      .DEPTH(4)
+  ) request_fifo_inst (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(push),
+      .wr_ready(queue_ready),
+      .wr_data (push_data),
+      .rd_valid(request_valid),
+      .rd_ready(request_ready),
+      .rd_data (pop_data),
+      .count   (count)
+  );
+
+  assign request_kind    = stage_request_e'(pop_data[REQUEST_W-1-:2]);
+  assign request_channel = pop_data[EPOCH_W+:CHANNEL_W];
+  assign request_epoch   = pop_data[EPOCH_W-1:0];
+
+endmodule
