@@ -289,20 +289,27 @@ table.
      - Job
    * - ``kg_cmdq``, ``kg_cmdq_links``
      - Queue RAM, one linked list per channel and the free list
+   * - ``kg_cmdq_sequencer``
+     - Operation sequencer of the queue
    * - ``kg_cmdq_push``, ``kg_cmdq_starts``, ``kg_cmdq_status``,
        ``kg_cmdq_flags``
      - Full test and entry checks, STARTs queued and presented, status
        records, per-channel flags
+   * - ``kg_sched_contexts``
+     - Grouping of the context store, start sequencer and channel window
    * - ``kg_sched_context``, ``kg_sched_context_ram``
      - The six context RAMs, each with a read address register per group of
        macros
+   * - ``kg_sched_front``
+     - Grouping of the pick and the ring views for stage C
    * - ``kg_sched_pick``, ``kg_sched_flags``, ``kg_sched_bands``
      - Ready vector, two-class pick, per-channel flags, ring state by
        sub-band
    * - ``kg_sched_dispatch``, ``kg_sched_merge``
      - Block check, stage merge and dispatch registers
-   * - ``kg_sched_writeback``
-     - Write-back arbitration and the stage requests that follow it
+   * - ``kg_sched_writeback``, ``kg_sched_requests``
+     - Write-back arbitration, and the FIFO of the stage requests that
+       follow it
    * - ``kg_sched_control``, ``kg_sched_positioner``
      - Start, stop and slew sequencing, LFSR positioning
    * - ``kg_sched_window``
@@ -310,8 +317,9 @@ table.
    * - ``kg_sched_records``, ``kg_sched_dump_queue``
      - Ordered dump queue, its sideband and the loop engine's copy of the
        configuration
-   * - ``kg_sched_tic``
-     - TIC latch records and channel progress toward the time unit
+   * - ``kg_sched_record_path``, ``kg_sched_tic``
+     - Grouping of the engine records, and the TIC latch records and
+       channel progress toward the time unit
    * - ``kg_sched_status``, ``kg_sched_occupancy``
      - Counters, status word and engine busy counts
    * - ``kg_corr_jobs``, ``kg_corr_prep``
