@@ -257,7 +257,8 @@ was while other changes were being made.
   checked exhaustively at small widths outside the test suite only.
 - The retiming added a cycle to the scheduler's dispatch decision, ring
   view, START acceptance, write-back and dump turns, loop configuration
-  copy, status counters and window epoch reads, and to the time unit's TIC
+  copy, status counters, window epoch reads and `CH_STATE` reads (whose
+  loop fields are registered before they are merged), and to the time unit's TIC
   set, restart and PPS commands. Only the occupancy and channel rows
   measure their sum. The acquisition engine takes an ABORT or a timebase restart
   a cycle after it arrives. A raw capture passes over a raw sample that
@@ -310,6 +311,6 @@ was while other changes were being made.
   stream from one after the stream's natural end. The six-cycle frame
   commitment of section 10.7 is tested with frames back to back only, not
   with a gap held by the bin credit.
-- `kg_sched.sv` holds 627, `kg_cmdq.sv` 622 and `kg_regs.sv` 613 lines of
-  logic, just past the house limit of about 600, after the resets and
-  retiming added to the first two.
+- No row reads `CH_EPOCH` across the borrow at bit 16 of the window's
+  split decrement (stored epochs 0x10000 and 0), so that step is argued
+  from the code only.
