@@ -555,6 +555,11 @@ def check_channels(model, rng, memory, channels=None, lengths=None):
                 cfg["queue"].append(command)
                 status = model.kgm_chan_push(channel, opcode, 0, tag, epoch, low, high)
                 failures += int(status != 0)
+                # Before the first sample the start epoch is one past the
+                # newest, so its commands wait for the hardware's outcome,
+                # which the reference takes as applied.
+                if applied is None and epoch == cfg["e0"] and index <= cfg["n0"]:
+                    applied = 1
                 if applied is not None:
                     resolves.append((index + 2500, channel, tag, applied))
             for pending in [r for r in resolves if r[0] == index]:

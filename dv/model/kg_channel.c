@@ -192,6 +192,8 @@ typedef struct {
     int                started;
     uint32_t           last_epoch;
     unsigned long long start_index;
+    int                start_judged;
+    int                start_whole;
 
     /* Fixed for a run */
     int                band;
@@ -1073,9 +1075,17 @@ static int channel_step(channel_t *ch, unsigned long long limit)
         return 0;
     if (!history->have || n > history->newest)
         return 0;
-    if (!run->have_newest && n == ch->start_index && !start_intact(ch, history)) {
-        stop_channel(ch, KGC_STOP_OVERRUN, run->phase.epoch, n);
-        return 0;
+    /* The window is judged once, when the model first reaches the start
+     * sample. A wait there for an outcome must not move it. */
+    if (!run->have_newest && n == ch->start_index) {
+        if (!ch->start_judged) {
+            ch->start_whole = start_intact(ch, history);
+            ch->start_judged = 1;
+        }
+        if (!ch->start_whole) {
+            stop_channel(ch, KGC_STOP_OVERRUN, run->phase.epoch, n);
+            return 0;
+        }
     }
     if (n < history_oldest(history)) {
         model_error("samples no longer held in the history (the channel waited "
@@ -1157,6 +1167,7 @@ static void start_channel(channel_t *ch, const command_t *c)
 
     ch->started = 1;
     ch->start_index = n0;
+    ch->start_judged = 0;
     ch->tic_answered = 0;
     ch->band = configured_band(ch);
     ch->checkpoint_count = 0;
@@ -1318,9 +1329,12 @@ static void queue_command(channel_t *ch, command_t *c)
     /* The model runs ahead of the hardware, so a command two epochs past
      * the model's newest sample is also two past the hardware's and is
      * never late. Nearer ones wait for the hardware's outcome, and one for
-     * an epoch the model has begun takes the model back to that boundary. */
-    if (!run->have_newest ||
-        (unsigned long long)c->epoch >= (unsigned long long)run->newest_epoch + 2) {
+     * an epoch the model has begun takes the model back to that boundary.
+     * Before the first sample the newest epoch counts as e0 - 1, so a
+     * command for the start epoch can be late as well. */
+    if (!run->have_newest) {
+        c->decision = c->epoch > run->phase.epoch ? DECISION_APPLY : DECISION_NONE;
+    } else if ((unsigned long long)c->epoch >= (unsigned long long)run->newest_epoch + 2) {
         c->decision = DECISION_APPLY;
     } else if (c->epoch > run->newest_epoch) {
         c->decision = DECISION_NONE;
@@ -1443,9 +1457,11 @@ void kgm_chan_resolve(int channel, int tag, int applied)
         }
     }
 
+    /* A STOPPED command has no outcome to report, and its tag can be used
+     * again after the next START. */
     for (i = ch->retired_count; i > 0; i--) {
         retired_t *entry = &ch->retired[(ch->retired_next - i + RETIRED_LOG) % RETIRED_LOG];
-        if ((int)entry->tag != tag || entry->confirmed)
+        if ((int)entry->tag != tag || entry->confirmed || entry->status == KGC_STATUS_STOPPED)
             continue;
         entry->confirmed = 1;
         if ((entry->status == KGC_STATUS_APPLIED) != (applied != 0)) {
@@ -1857,6 +1873,50 @@ int kgm_chan_active(int channel)
     channel_t *ch = channel_get(channel);
 
     return ch ? ch->run.active : 0;
+}
+
+int kgm_chan_rates_in_use(int channel, unsigned long long first,
+                          unsigned long long last, unsigned code_rate,
+                          unsigned carrier_rate)
+{
+    channel_t *ch = channel_get(channel);
+    const run_t *run;
+    int result = 4;
+    int position;
+
+    if (!ch || !ch->started || ch->checkpoint_count == 0)
+        return 0;
+    run = &ch->run;
+    if (first < ch->start_index)
+        first = ch->start_index;
+    if (last < first)
+        return 0;
+
+    /* The rate of a stopped channel is not defined past its stop */
+    if (!run->active && run->stop_next <= last)
+        result = 0;
+    if (checkpoint_at(ch, 0)->begin > first)
+        result = 0;
+
+    /* Each checkpoint holds the phase its epoch starts with */
+    for (position = 0; position < ch->checkpoint_count; position++) {
+        const checkpoint_t *entry = checkpoint_at(ch, position);
+        unsigned long long end = position + 1 < ch->checkpoint_count
+                                     ? checkpoint_at(ch, position + 1)->begin
+                                     : ~0ULL;
+
+        if (end <= first || entry->begin > last)
+            continue;
+        if (!entry->post_valid) {
+            result &= ~4;
+            continue;
+        }
+        if (entry->post.code_rate == code_rate)
+            result |= 1;
+        if ((uint32_t)entry->post.carrier_rate == carrier_rate)
+            result |= 2;
+    }
+    return result;
 }
 
 int kgm_chan_errors(void)

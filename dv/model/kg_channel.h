@@ -209,6 +209,16 @@ int kgm_chan_tic_state(int channel, unsigned long long tic_count, unsigned *fiel
 /* 1 when the channel is active in the model. */
 int kgm_chan_active(int channel);
 
+/* Rates of a channel over its samples `first` to `last`, for a read of
+ * CH_CODE_RATE and CH_CARRIER_RATE. Bit 0 of the result is set when
+ * `code_rate` was the code rate of one of those samples, bit 1 when
+ * `carrier_rate` was the carrier rate of one, and bit 2 when the model knows
+ * the rates of every sample of the range (it keeps the last 16 epochs, and
+ * an epoch whose boundary waits for an outcome is not known yet). */
+int kgm_chan_rates_in_use(int channel, unsigned long long first,
+                          unsigned long long last, unsigned code_rate,
+                          unsigned carrier_rate);
+
 /* Errors seen so far: contract breaches by the caller and outcomes
  * reported by the hardware that contradict the model. Each is also
  * printed on stderr. */

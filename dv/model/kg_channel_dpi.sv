@@ -138,6 +138,15 @@ package kg_channel_dpi;
   );
 
   import "DPI-C" function int kgm_chan_active(input int channel);
+
+  import "DPI-C" function int kgm_chan_rates_in_use(
+    input int              channel,
+    input longint unsigned first,
+    input longint unsigned last,
+    input int unsigned     code_rate,
+    input int unsigned     carrier_rate
+  );
+
   import "DPI-C" function int kgm_chan_errors();
 
 endpackage

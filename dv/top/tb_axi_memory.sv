@@ -59,6 +59,13 @@ module tb_axi_memory
 
   error_range_t error_ranges[$];
 
+  // One-shot error on the next write burst of an ID, and where it went
+  bit                    write_error_armed = 1'b0;
+  logic [AXI_ID_W-1:0]   write_error_id;
+  logic [           1:0] write_error_resp;
+  logic [AXI_ADDR_W-1:0] write_error_addr;
+  int unsigned           write_errors_injected = 0;
+
   // Stalls: a channel is held not ready (aw, w, ar) or withholds new beats
   // (b, r) until its cycle. A valid already raised stays up.
   localparam int STALL_CHANNELS = 5;
@@ -127,6 +134,12 @@ module tb_axi_memory
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  function automatic void error_next_write(input logic [AXI_ID_W-1:0] id, input logic [1:0] resp);
+    write_error_armed = 1'b1;
+    write_error_id = id;
+    write_error_resp = resp;
   endfunction
 
   function automatic int stall_index(input string channel);
@@ -318,6 +331,12 @@ module tb_axi_memory
       burst.beat = 0;
       burst.due  = 0;
       burst.resp = classify(awaddr, awlen, 1'b0);
+      if (write_error_armed && awid == write_error_id) begin
+        burst.resp = write_error_resp;
+        write_error_addr = awaddr;
+        write_error_armed = 1'b0;
+        write_errors_injected++;
+      end
       write_queue.push_back(burst);
       writes_outstanding++;
       write_bursts++;

@@ -18,6 +18,14 @@ localparam longint unsigned MIX_TRAFFIC_CYCLES = 1_400_000;
 localparam int MIX_ACQ_BLOCKS = 2;
 localparam int MIX_LOAD_FIRST_WORD = 256;
 localparam longint unsigned MIX_FILL_RETRY_CYCLES = 50_000;
+localparam int MIX_STALE_BLOCKS_MIN = 9;
+localparam int MIX_STALE_BLOCKS_MAX = 13;
+localparam int MIX_HOLD_BLOCKS_MIN = 10;
+localparam int MIX_HOLD_BLOCKS_MAX = 16;
+localparam int MIX_HOLDS_MAX = 3;
+localparam int MIX_ERRORS = 1;
+localparam longint unsigned MIX_FIRST_ERROR_CYCLES = 0;
+localparam longint unsigned MIX_VARIANT_TRAFFIC_CYCLES = 900_000;
 
 typedef enum int {
   MIX_START,
@@ -54,6 +62,16 @@ typedef struct {
   int unsigned value;
   int unsigned lower;
 } mix_active_read_t;
+
+// Rate read that matched no rate of the samples it could come from, judged
+// once the run's stop shows whether the channel still ran at the response
+typedef struct {
+  int              channel;
+  int              run;
+  longint unsigned last;
+  logic [31:0]     code;
+  logic [31:0]     carrier;
+} mix_rate_read_t;
 
 // ============================================================================
 // State
@@ -98,6 +116,34 @@ int unsigned      mix_resets = 0;
 int unsigned      mix_overruns_earlier = 0;
 int unsigned      mix_captures = 0;
 int unsigned      mix_searches = 0;
+
+// Variant switches, all clear in the plain mix
+bit               mix_stale_starts = 1'b0;
+bit               mix_force_stale = 1'b0;
+bit               mix_ring_holds = 1'b0;
+bit               mix_check_rates = 1'b0;
+bit               mix_check_overruns = 1'b0;
+bit               mix_far_only = 1'b0;
+bit               mix_ring_errors = 1'b0;
+bit               mix_reuse_tags = 1'b0;
+bit               mix_early_stops = 1'b0;
+int unsigned      mix_early_stop_count = 0;
+bit               mix_gap_run       [NUM_CHANNELS];
+int unsigned      mix_errors_made = 0;
+int unsigned      mix_errors_skipped = 0;
+bit               mix_tics = 1'b0;
+bit               mix_restart_timebase = 1'b0;
+int unsigned      mix_tic_actions = 0;
+int unsigned      mix_timebase_restarts = 0;
+
+bit               mix_stale         [NUM_CHANNELS];
+int unsigned      mix_overrun_tally [NUM_CHANNELS];
+mix_rate_read_t   mix_rate_suspects [$];
+int unsigned      mix_rate_checked = 0;
+int unsigned      mix_rate_unknown = 0;
+int unsigned      mix_stale_count = 0;
+int unsigned      mix_holds = 0;
+longint unsigned  mix_traffic_cycles = MIX_TRAFFIC_CYCLES;
 
 // ============================================================================
 // Bookkeeping
@@ -165,6 +211,9 @@ function automatic void mix_running_list(output int candidates[$], input bit nee
     int channel = mix_used[k];
 
     if (!mix_running(channel) || !mix_has_tags(channel)) continue;
+    // The model stops a start outside the intact window at the push, the
+    // block only at its dispatch, so such a channel takes no commands.
+    if (mix_stale[channel]) continue;
     if (need_ready && !mix_ready(channel)) continue;
     if (need_no_stop && mix_stop_live(channel)) continue;
     candidates.push_back(channel);
@@ -187,8 +236,8 @@ endfunction
 // ============================================================================
 
 // Pushes one command with the next tag of the channel and records what the
-// specification allows for it. Tags are not reused across runs, because the
-// model finds an outcome by tag among retired commands as well.
+// specification allows for it. The plain mix keeps tags apart across runs,
+// and the variants start each run's tags again at 0.
 task automatic mix_push(input int channel, input logic [3:0] opcode, input int argument,
                         input longint target, input logic [63:0] payload,
                         input mix_class_e kind, output logic [1:0] resp);
@@ -297,7 +346,18 @@ task automatic mix_command(input int channel);
   // Far epochs are never late, near ones may be, and late ones are below
   // the newest dump. A far command holds off near ones until the channel
   // has passed it, so some channels take near and late ones only.
-  if (mix_near_only[channel]) begin
+  // With TICs the model must not take a channel back past a latch it gave,
+  // so commands go to epochs the channel cannot have reached.
+  if (mix_far_only) begin
+    choice = 99;
+    // Far STOPs wait for epochs, so most are made rate commands to keep
+    // channels running between restarts.
+    if (opcode == OPCODE_STOP && $urandom_range(2) != 0) begin
+      opcode  = OPCODE_CARRIER_RATE;
+      payload = {32'd0, 32'($signed(32'($urandom_range(400_000_000))) - 200_000_000)};
+    end
+  end
+  if (mix_near_only[channel] && !mix_far_only) begin
     choice = choice % 60;
     if (choice < 20 && newest - 1 < mix_prev_epoch[channel]) return;
     if (!(newest >= 0 && newest + 1 >= mix_prev_epoch[channel])) return;
@@ -400,13 +460,34 @@ task automatic mix_start(input int channel);
   longint unsigned epoch = longint'($urandom_range(1_000_000));
   channel_plan_t plan;
   logic [1:0] resp;
+  bit stale;
 
+  if (mix_force_stale) band = L5_BAND;
   mix_channel_words(band, words, tracking);
-  if ($urandom_range(3) == 0 && feed_newest[band] > 3 * BLOCK_SAMPLES) begin
+
+  // A start sample this far back lies outside the intact window at any
+  // dispatch, so the channel must stop with OVERRUN at once (section 4.7).
+  stale = mix_stale_starts && (mix_force_stale || $urandom_range(2) == 0) &&
+      feed_newest[band] > longint'(MIX_STALE_BLOCKS_MAX + 8) * BLOCK_SAMPLES;
+  if (stale) begin
+    start = ((feed_newest[band] - longint'($urandom_range(MIX_STALE_BLOCKS_MAX,
+                                                          MIX_STALE_BLOCKS_MIN)) * BLOCK_SAMPLES) &
+             ~longint'(7)) + longint'($urandom_range(7));
+  end else if ($urandom_range(3) == 0 && feed_newest[band] > 3 * BLOCK_SAMPLES) begin
     start = ((feed_newest[band] - longint'((1 + $urandom_range(1)) * BLOCK_SAMPLES)) &
              ~longint'(7)) + longint'($urandom_range(7));
   end else begin
     start = future_start(band, 1 + $urandom_range(2), $urandom_range(7));
+  end
+
+  // The overrun check of the scoreboard takes every lost block as written
+  // over, so no start is placed before the first complete block after a
+  // restart.
+  if (!stale && mix_timebase_restarts != 0) begin
+    longint unsigned first_whole = (timebase_count / BAND_DECIMATION[band] / BLOCK_SAMPLES + 2) *
+        BLOCK_SAMPLES;
+
+    if (start < first_whole) start = first_whole + longint'($urandom_range(2047));
   end
 
   mix_words[channel] = words;
@@ -415,6 +496,7 @@ task automatic mix_start(input int channel);
   mix_stop_pushed[channel] = 1'b0;
   mix_near_only[channel] = $urandom_range(1);
   mix_prev_epoch[channel] = longint'(epoch);
+  mix_gap_run[channel] = 1'b0;
   loop_watch[channel] = 1'b1;
   loop_written_epoch[channel] = -1;
   foreach (words[word]) kgl_stream_config(channel, word, words[word]);
@@ -433,16 +515,36 @@ task automatic mix_start(input int channel);
   status_of[channel].delete();
   received[channel].delete();
   mix_started[channel] = 1'b1;
+  mix_stale[channel] = stale;
+  if (mix_tics) begin
+    time_note_stops();
+    time_stop_reported[channel] = 1'b0;
+  end
+  if (mix_reuse_tags) mix_next_tag[channel] = 0;
   mix_push(channel, OPCODE_START, 0, longint'(epoch), 64'(start), MIX_START, resp);
+  if (mix_tics && resp == RESP_OKAY) kgt_channel_start(channel, u_monitor.count);
   // A full queue refuses the START as well, and the channel stays idle.
   if (resp != RESP_OKAY) begin
     mix_started[channel] = 1'b0;
     $display("tb_top: START of channel %0d refused on a full queue", channel);
     return;
   end
-  $display("tb_top: channel %0d run %0d: band %0d, %0d x %0d chips, %s, start %0d, epoch %0d",
+  if (stale) mix_stale_count++;
+
+  // A start in an earlier timebase is outside the intact window as well,
+  // which the model shows by stopping the channel at once.
+  if (mix_check_overruns && !stale && !kgm_chan_active(channel)) mix_stale[channel] = 1'b1;
+
+  // A STOP for the start epoch before the first sample is applied (no
+  // dumps) or late (section 5.3).
+  if (mix_early_stops && start > feed_newest[band] && $urandom_range(5) == 0) begin
+    mix_push(channel, OPCODE_STOP, 0, longint'(epoch), 64'd0, MIX_NEAR, resp);
+    mix_early_stop_count++;
+  end
+  $display("tb_top: channel %0d run %0d: band %0d, %0d x %0d chips, %s, start %0d%s, epoch %0d",
            channel, mix_run[channel], band, words[CH_CODE][23:16], words[CH_CODE][13:0],
-           tracking ? "tracking" : "open loop", start, epoch);
+           tracking ? "tracking" : "open loop", start, stale ? " (outside the intact window)" : "",
+           epoch);
 endtask
 
 // Checks every command of the channel's run once its records are in, then
@@ -451,15 +553,19 @@ endtask
 function automatic void mix_close_run(input int channel, input bit reset = 1'b0);
   int stop_index = -1;
   longint stop_epoch = -1;
+  record_t stop = '0;
   int run = mix_run[channel];
 
   for (int k = 0; k < received[channel].size(); k++) begin
     if (record_kind(received[channel][k]) == KIND_STOP && stop_index < 0) begin
       stop_index = k;
-      stop_epoch = longint'(record_epoch(received[channel][k]));
+      stop = received[channel][k];
+      stop_epoch = longint'(record_epoch(stop));
     end
   end
-  if (mix_started[channel]) check_dump_sequence(channel, stop_index >= 0);
+  // Dumps discarded by a ring error leave gaps that the scoreboard counted
+  if (mix_started[channel] && !mix_gap_run[channel]) check_dump_sequence(channel, stop_index >= 0);
+  if (mix_started[channel] && mix_check_overruns && !reset) mix_check_stop(channel, stop_index, stop);
 
   foreach (mix_pushes[p]) begin
     mix_push_t push = mix_pushes[p];
@@ -511,15 +617,41 @@ function automatic void mix_close_run(input int channel, input bit reset = 1'b0)
       if (push.target < stop_epoch) ok = code == STATUS_APPLIED;
       else if (push.target > stop_epoch) ok = code == STATUS_STOPPED;
     end
+
+    // An overrun or restart ends the epoch in progress. Earlier epochs were
+    // dumped, so their commands were not retired, and an epoch past the next
+    // one cannot have begun.
+    if (ok && mix_check_overruns && stop_index >= 0 && stop_reason[channel] != STOP_COMMAND &&
+        push.kind inside {MIX_FAR, MIX_NEAR, MIX_LATE}) begin
+      if (push.target < stop_epoch) ok = code != STATUS_STOPPED;
+      else if (push.target == stop_epoch + 1) ok = code != STATUS_APPLIED;
+      else if (push.target > stop_epoch + 1) ok = code == STATUS_STOPPED;
+    end
     if (!ok) fail($sformatf("%s: status %0d", where, code));
     if (code == STATUS_STOPPED && index < stop_index) begin
       fail($sformatf("%s: STOPPED status ahead of the channel-stop record", where));
     end
   end
 
+  // Rate reads that matched nothing fail unless the channel had stopped
+  // by the newest sample fed at the response
+  foreach (mix_rate_suspects[k]) begin
+    mix_rate_read_t read = mix_rate_suspects[k];
+
+    if (read.channel != channel || read.run != run || reset) continue;
+    if (stop_index < 0 || stop_next_sample(stop) > read.last) begin
+      fail($sformatf(
+           "channel %0d run %0d: CH_CODE_RATE 0x%08h and CH_CARRIER_RATE 0x%08h, not both in use up to sample %0d",
+           channel, run, read.code, read.carrier, read.last));
+    end
+  end
+
   if (mix_started[channel] && stop_index >= 0) begin
     mix_end_reason[channel][run] = stop_reason[channel];
-    if (stop_reason[channel] == STOP_OVERRUN) mix_archived_overruns++;
+    if (stop_reason[channel] == STOP_OVERRUN) begin
+      mix_archived_overruns++;
+      if (mix_overrun_tally[channel] < 255) mix_overrun_tally[channel]++;
+    end
   end
   mix_archived_statuses += mix_status_records(channel);
   received[channel].delete();
@@ -528,6 +660,34 @@ function automatic void mix_close_run(input int channel, input bit reset = 1'b0)
   mix_run[channel]++;
   mix_waiting_tag[channel] = -1;
   mix_prev_epoch[channel] = 0;
+endfunction
+
+// A run that overran: its stop record names the epoch after its last dump
+// (or its start epoch) and a next sample past its dumps. A run started
+// outside the intact window stops at its start sample without dumps.
+function automatic void mix_check_stop(input int channel, input int stop_index,
+                                       input record_t stop);
+  channel_plan_t plan = plans[channel];
+  bit dumped = dumps_received[channel] != 0;
+  longint unsigned dumped_to = dumped ? last_dump_sample[channel] + 1 : plan.start;
+  longint due_epoch = dumped ? last_dump_epoch[channel] + 1 : longint'(plan.first_epoch);
+  string where = $sformatf("channel %0d run %0d", channel, mix_run[channel]);
+
+  if (mix_stale[channel]) begin
+    if (stop_index < 0 || record_code(stop) != STOP_OVERRUN ||
+        record_epoch(stop) != longint'(plan.first_epoch) || stop_next_sample(stop) != plan.start ||
+        dumped) begin
+      fail($sformatf("%s: start %0d outside the intact window ended with %0d dumps and %s", where,
+                     plan.start, dumps_received[channel],
+                     stop_index < 0 ? "no stop record" : record_text(stop)));
+    end
+    return;
+  end
+  if (stop_index < 0 || record_code(stop) != STOP_OVERRUN) return;
+  if (longint'(record_epoch(stop)) != due_epoch || stop_next_sample(stop) < dumped_to) begin
+    fail($sformatf("%s: %s after dumps up to epoch %0d and sample %0d", where, record_text(stop),
+                   due_epoch - 1, dumped_to - 1));
+  end
 endfunction
 
 // Every accepted command of the run has its status and every record of the
@@ -554,6 +714,12 @@ task automatic mix_read_registers();
   int channel;
 
   mix_register_reads++;
+  if (mix_check_rates && $urandom_range(9) == 0) begin
+    mix_running_list(candidates, 1'b0, 1'b0);
+    channel = mix_pick(candidates);
+    if (channel >= 0) mix_read_rates(channel);
+    return;
+  end
   case ($urandom_range(8))
     0: begin
       seen = mix_statuses_seen();
@@ -569,6 +735,17 @@ task automatic mix_read_registers();
       seen = mix_overruns_seen();
       u_axil.read(REG_OVERRUN_COUNT, value);
       if (value < seen) fail($sformatf("OVERRUN_COUNT %0d with %0d overrun stops seen", value, seen));
+
+      // Only channels still running by the response can add to it
+      if (mix_check_overruns) begin
+        int unsigned running = 0;
+
+        foreach (mix_used[k]) if (mix_running(mix_used[k])) running++;
+        if (value > mix_overruns_seen() + running) begin
+          fail($sformatf("OVERRUN_COUNT %0d with %0d overrun stops seen and %0d channels running",
+                         value, mix_overruns_seen(), running));
+        end
+      end
     end
     3: begin
       mix_active_read_t read;
@@ -633,13 +810,59 @@ task automatic mix_read_state(input int channel);
   bit running = mix_running(channel);
   bit stop_pushed = mix_stop_pushed[channel];
 
-  loop_check_state(channel, "in mixed traffic");
-  state = loop_state_read[channel];
+  if (loop_watch[channel]) begin
+    loop_check_state(channel, "in mixed traffic");
+    state = loop_state_read[channel];
+  end else begin
+    fw_read_channel_word(channel, CH_STATE, state);
+  end
   if (running) begin
     mix_state_reads.push_back('{channel, mix_run[channel], stop_pushed, state});
   end else if (state[0] || int'(state[3:1]) != stop_reason[channel]) begin
     fail($sformatf("channel %0d: CH_STATE 0x%08h after a stop with reason %0d", channel, state,
                    stop_reason[channel]));
+  end
+  if (mix_check_overruns) mix_check_overrun_field(channel, state, running);
+endtask
+
+// Overrun stops of CH_STATE: those of the closed runs, plus the current
+// run's once its OVERRUN stop is seen. A running channel can overrun
+// during the read.
+function automatic void mix_check_overrun_field(input int channel, input logic [31:0] state,
+                                                input bit running);
+  int unsigned closed = mix_overrun_tally[channel];
+  int unsigned expected = closed;
+
+  if (!running && mix_started[channel] && stop_reason[channel] == STOP_OVERRUN) expected++;
+  if (expected > 255) expected = 255;
+  if (state[15:8] == 8'(expected)) return;
+  if (running && closed < 255 && state[15:8] == 8'(closed + 1)) return;
+  fail($sformatf("channel %0d: CH_STATE 0x%08h with %0d overrun stops seen%s", channel, state,
+                 expected, running ? " while running" : ""));
+endfunction
+
+// CH_CODE_RATE and CH_CARRIER_RATE of a running channel: the rates the
+// model gives one of its samples from the end of the newest dump seen to
+// the newest sample fed at the response (section 4.2)
+task automatic mix_read_rates(input int channel);
+  longint unsigned first = (dumps_received[channel] != 0) ? last_dump_sample[channel] :
+      plans[channel].start;
+  int run = mix_run[channel];
+  logic [31:0] code;
+  logic [31:0] carrier;
+  longint unsigned last;
+  int found;
+
+  fw_read_channel_word(channel, LOOP_CH_CODE_RATE, code);
+  fw_read_channel_word(channel, LOOP_CH_CARRIER_RATE, carrier);
+  last = feed_newest[plans[channel].band];
+  found = kgm_chan_rates_in_use(channel, first, last, code, carrier);
+  if (found[1:0] == 2'b11) begin
+    mix_rate_checked++;
+  end else if (!found[2]) begin
+    mix_rate_unknown++;
+  end else begin
+    mix_rate_suspects.push_back('{channel, run, last, code, carrier});
   end
 endtask
 
@@ -669,7 +892,9 @@ task automatic mix_read_newest(input int band);
   foreach (mix_used[k]) begin
     int channel = mix_used[k];
 
-    if (mix_started[channel] && plans[channel].band == band && dumps_received[channel] != 0 &&
+    // Blocks of an earlier timebase are not complete in this one.
+    if ((mix_restart_timebase ? mix_running(channel) : mix_started[channel]) &&
+        plans[channel].band == band && dumps_received[channel] != 0 &&
         last_dump_sample[channel] >= dumped) begin
       dumped = last_dump_sample[channel];
       have   = 1'b1;
@@ -709,6 +934,35 @@ task automatic mix_window_refused(input int channel);
     fail($sformatf("channel %0d: window word %0d reads 0x%08h after a refused write, 0x%08h set",
                    channel, word, value, mix_words[channel][word]));
   end
+endtask
+
+// ============================================================================
+// Ring hold
+// ============================================================================
+
+// Firmware clears ENABLE of the dump ring, which holds its writer and so the
+// engines (section 7.1), for longer than the L5/E5a ring takes to be
+// written over. Channels then overrun, and no record is dropped.
+task automatic mix_ring_hold();
+  int blocks = $urandom_range(MIX_HOLD_BLOCKS_MAX, MIX_HOLD_BLOCKS_MIN);
+  int unsigned overruns_before = mix_overruns_seen();
+  logic [31:0] write_pointer;
+  logic [31:0] held_pointer;
+
+  u_axil.write(ring_reg(RING_DUMP, RING_CTRL), 32'h0);
+  wait_core(2 * DRAIN_INTERVAL_CYCLES);
+  u_axil.read(ring_reg(RING_DUMP, RING_WRITE), held_pointer);
+  wait_core(band_cycles(L5_BAND, longint'(blocks) * BLOCK_SAMPLES));
+  u_axil.read(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
+  if (write_pointer != held_pointer) begin
+    fail($sformatf("dump ring write pointer moved from 0x%0h to 0x%0h while disabled", held_pointer,
+                   write_pointer));
+  end
+  u_axil.write(ring_reg(RING_DUMP, RING_CTRL), 32'h1);
+  wait_core(4 * DRAIN_INTERVAL_CYCLES);
+  mix_holds++;
+  $display("tb_top: dump ring held for %0d L5/E5a blocks, %0d overrun stops seen since", blocks,
+           mix_overruns_seen() - overruns_before);
 endtask
 
 // ============================================================================
@@ -913,6 +1167,8 @@ endtask
 task automatic mix_traffic(input longint unsigned cycles);
   longint unsigned traffic_end = u_watchdog.cycles + cycles;
   longint unsigned fill_at = u_watchdog.cycles + cycles / 4 + $urandom_range(cycles / 4);
+  longint unsigned hold_at = u_watchdog.cycles + cycles / (MIX_HOLDS_MAX + 1);
+  longint unsigned error_at = u_watchdog.cycles + MIX_FIRST_ERROR_CYCLES;
   int candidates[$];
 
   while (u_watchdog.cycles < traffic_end) begin
@@ -920,6 +1176,29 @@ task automatic mix_traffic(input longint unsigned cycles);
     int channel;
 
     wait_core($urandom_range(1500, 50));
+    if (mix_ring_holds && mix_holds < MIX_HOLDS_MAX && u_watchdog.cycles >= hold_at) begin
+      mix_ring_hold();
+      hold_at = u_watchdog.cycles + cycles / (MIX_HOLDS_MAX + 1);
+      continue;
+    end
+    if (mix_restart_timebase && mix_timebase_restarts == 0 &&
+        u_watchdog.cycles >= traffic_end - cycles / 2) begin
+      mix_timebase_restart();
+      continue;
+    end
+    if (mix_ring_errors && mix_errors_made + mix_errors_skipped < MIX_ERRORS &&
+        u_watchdog.cycles >= error_at) begin
+      mix_ring_error();
+      continue;
+    end
+    if (mix_stale_starts && mix_stale_count == 0 && u_watchdog.cycles >= traffic_end - cycles / 3) begin
+      mix_stale_round();
+      continue;
+    end
+    if (mix_tics && $urandom_range(99) < 4) begin
+      mix_tic_action();
+      continue;
+    end
     if (fill_at != 0 && u_watchdog.cycles >= fill_at) begin
       bit filled;
 
@@ -971,6 +1250,27 @@ task automatic mix_traffic(input longint unsigned cycles);
   end
 endtask
 
+// Restarts one settled channel on L5/E5a with a start outside the intact
+// window, where the traffic made none by chance
+task automatic mix_stale_round();
+  int candidates[$];
+  int channel;
+
+  foreach (mix_used[k]) begin
+    if (!mix_started[mix_used[k]] || (stop_reason[mix_used[k]] != 0 &&
+                                      mix_run_settled(mix_used[k]))) begin
+      candidates.push_back(mix_used[k]);
+    end
+  end
+  channel = mix_pick(candidates);
+  if (channel < 0) return;
+  mix_close_run(channel);
+  mix_force_stale = 1'b1;
+  mix_start(channel);
+  mix_force_stale = 1'b0;
+  mix_restarts++;
+endtask
+
 // STOPs on every running channel, once its near commands are settled
 task automatic mix_stop_all(output bit ok);
   ok = 1'b1;
@@ -978,7 +1278,7 @@ task automatic mix_stop_all(output bit ok);
     int channel = mix_used[k];
     int status;
 
-    if (!mix_running(channel)) continue;
+    if (!mix_running(channel) || mix_stale[channel]) continue;
     if (!mix_ready(channel)) begin
       wait_status(channel, mix_waiting_tag[channel], band_cycles(plans[channel].band, 6 *
                   epoch_samples(2 * 3 * 712, mix_rate_low[channel])), status, ok);
@@ -999,11 +1299,37 @@ task automatic mix_stop_all(output bit ok);
     int channel = mix_used[k];
 
     if (!mix_started[channel]) continue;
+    if (mix_check_overruns && stop_reason[channel] == 0) begin
+      $display("tb_top: waiting for the stop of channel %0d run %0d (%s, newest dump %0d, model %s)",
+               channel, mix_run[channel], mix_stale[channel] ? "start outside the window" : "STOP pushed",
+               last_dump_epoch[channel], kgm_chan_active(channel) ? "active" : "idle");
+    end
     wait_stop(channel, band_cycles(plans[channel].band, 8 *
               epoch_samples(2 * 3 * 712, mix_rate_low[channel])), ok);
-    if (!ok) return;
+    if (!ok) begin
+      mix_stall_report(channel);
+      return;
+    end
   end
   wait_core(4 * DRAIN_INTERVAL_CYCLES);
+endtask
+
+// State of a channel whose stop never came
+task automatic mix_stall_report(input int channel);
+  logic [31:0] state;
+  logic [31:0] epoch;
+  logic [31:0] level;
+
+  fw_read_channel_word(channel, CH_STATE, state);
+  fw_read_channel_word(channel, MIX_CH_EPOCH, epoch);
+  u_axil.read(REG_CMD_LEVEL, level);
+  $display("tb_top: channel %0d: CH_STATE 0x%08h, CH_EPOCH %0d, CMD_LEVEL %0d, newest dump %0d, STOP for epoch %0d, newest sample fed %0d",
+           channel, state, epoch, level, last_dump_epoch[channel], mix_prev_epoch[channel],
+           feed_newest[plans[channel].band]);
+  for (int k = received[channel].size() > 6 ? received[channel].size() - 6 : 0;
+       k < received[channel].size(); k++) begin
+    $display("tb_top:   %s", record_text(received[channel][k]));
+  end
 endtask
 
 task automatic mix_final_checks();
@@ -1043,6 +1369,27 @@ task automatic mix_final_checks();
                        mix_active_reads[k].value, mix_active_reads[k].lower));
       end
     end
+  end
+
+  if (mix_check_overruns) begin
+    foreach (mix_used[k]) begin
+      logic [31:0] state;
+
+      fw_read_channel_word(mix_used[k], CH_STATE, state);
+      if (state[0]) fail($sformatf("channel %0d: CH_STATE 0x%08h after every stop", mix_used[k], state));
+      mix_check_overrun_field(mix_used[k], state, 1'b0);
+    end
+    $display("tb_top: %0d starts outside the intact window, %0d ring holds, %0d overrun stops",
+             mix_stale_count, mix_holds, mix_overruns_seen());
+    if (mix_stale_starts && mix_stale_count == 0) fail("no START outside the intact window was made");
+    if (mix_ring_holds && mix_overruns_seen() <= mix_stale_count) begin
+      fail("no channel overran while the dump ring was held");
+    end
+  end
+  if (mix_check_rates) begin
+    $display("tb_top: rate reads: %0d matched the model, %0d at epochs the model had not settled, %0d judged at the stop",
+             mix_rate_checked, mix_rate_unknown, mix_rate_suspects.size());
+    if (mix_rate_checked == 0) fail("no rate read was checked against the model");
   end
 
   u_axil.read_expect(REG_CMD_LEVEL, 32'h0);
@@ -1141,6 +1488,7 @@ task automatic mix_core_reset();
   mix_archived_statuses = 0;
   mix_overruns_earlier += mix_archived_overruns;
   mix_archived_overruns = 0;
+  foreach (mix_overrun_tally[channel]) mix_overrun_tally[channel] = 0;
   mix_resets++;
 
   // Set-up again, as after power-up. The model is reset, so tags can
@@ -1184,6 +1532,7 @@ task automatic test_random_mix(input bit with_reset);
     mix_stop_pushed[channel] = 1'b0;
   end
   acq_test_start();
+  if (mix_tics) mix_time_setup();
   fw_load_random_code(CODE_WORDS_RANDOM);
   mix_bandwidth_table();
   while (mix_used.size() < channels) begin
@@ -1194,14 +1543,16 @@ task automatic test_random_mix(input bit with_reset);
 
   mix_run_start();
   if (with_reset) begin
-    mix_traffic(MIX_TRAFFIC_CYCLES / 2);
+    mix_traffic(mix_traffic_cycles / 2);
     mix_core_reset();
     mix_run_start();
-    mix_traffic(MIX_TRAFFIC_CYCLES / 2);
+    mix_traffic(mix_traffic_cycles / 2);
   end else begin
-    mix_traffic(MIX_TRAFFIC_CYCLES);
+    mix_traffic(mix_traffic_cycles);
   end
   mix_background_stop();
+  if (mix_early_stops) $display("tb_top: %0d STOPs for the start epoch", mix_early_stop_count);
+  if (mix_tics && time_periodic) time_tic_ctrl(1'b0);
   mix_stop_all(ok);
   if (!ok) return;
   mix_final_checks();
