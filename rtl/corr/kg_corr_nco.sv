@@ -219,8 +219,8 @@ module kg_corr_nco
   logic        [    NUM_LANES-1:0][         HALF:0] b_theta_lane_low_q;
   logic        [    NUM_LANES-1:0][MULT_W-HALF-1:0] b_code_offset_q;
   logic        [    NUM_LANES-1:0][       HALF-1:0] b_carrier_offset_q;
-  logic        [  CHIP_STEP_W-1:0]                  b_minus_one_q;
-  logic        [  CHIP_STEP_W-1:0]                  b_minus_two_q;
+  logic        [  CHIP_STEP_W-1:0]                  b_once_q;
+  logic        [  CHIP_STEP_W-1:0]                  b_twice_q;
   logic        [CODE_LENGTH_W-1:0]                  b_slew_chip_q;
   logic        [     PERIOD_W-1:0]                  b_slew_period_q;
   logic        [  SECONDARY_W-1:0]                  b_slew_pilot_q;
@@ -236,15 +236,31 @@ module kg_corr_nco
 
   always_ff @(posedge clk) begin
     if (a_valid_q) begin
-      logic [HALF:0] code_sum;
-      logic [HALF:0] theta_sum;
+      logic [         HALF:0] code_sum;
+      logic [         HALF:0] theta_sum;
+      logic [  ADVANCE_W-1:0] advance_upper;
+      logic [  ADVANCE_W-1:0] advance_carried;
+      logic [CHIP_STEP_W-1:0] length_once;
+      logic [CHIP_STEP_W-1:0] length_twice;
+      logic [CHIP_STEP_W-1:0] once_upper;
+      logic [CHIP_STEP_W-1:0] once_carried;
+      logic [CHIP_STEP_W-1:0] twice_upper;
+      logic [CHIP_STEP_W-1:0] twice_carried;
       code_sum  = {1'b0, code_high_q} + {1'b0, a_code_step_q[HALF-1:0]} + (HALF + 1)'(a_code_carry_q);
       theta_sum = {1'b0, theta_high_q} + {1'b0, a_carrier_step_q[HALF-1:0]} +
           (HALF + 1)'(a_theta_carry_q);
+      advance_upper = ADVANCE_W'(a_code_step_q[MULT_W-HALF-1:HALF]);
+      advance_carried = advance_upper + ADVANCE_W'(1);
+      length_once = CHIP_STEP_W'(length[a_pass_q.slot]);
+      length_twice = CHIP_STEP_W'(length[a_pass_q.slot]) << 1;
+      once_upper = CHIP_STEP_W'(advance_upper) - length_once;
+      once_carried = CHIP_STEP_W'(advance_carried) - length_once;
+      twice_upper = CHIP_STEP_W'(advance_upper) - length_twice;
+      twice_carried = CHIP_STEP_W'(advance_carried) - length_twice;
 
       b_pass_q        <= a_pass_q;
-      b_minus_one_q   <= -CHIP_STEP_W'(length[a_pass_q.slot]);
-      b_minus_two_q   <= -(CHIP_STEP_W'(length[a_pass_q.slot]) << 1);
+      b_once_q        <= code_sum[HALF] ? once_carried : once_upper;
+      b_twice_q       <= code_sum[HALF] ? twice_carried : twice_upper;
       b_slew_chip_q   <= slew[a_pass_q.slot].chip;
       b_slew_period_q <= slew[a_pass_q.slot].period;
       b_slew_pilot_q  <= slew[a_pass_q.slot].pilot_secondary;
@@ -259,6 +275,8 @@ module kg_corr_nco
         code_high_q     <= load_phase[a_pass_q.slot].fraction[31:HALF];
         theta_high_q    <= load_phase[a_pass_q.slot].carrier_phase[31:HALF];
         b_advance_q     <= '0;
+        b_once_q        <= -length_once;
+        b_twice_q       <= -length_twice;
         b_cycles_step_q <= '0;
       end
 
@@ -307,16 +325,18 @@ module kg_corr_nco
 
   // The sum and the sum less one and two code lengths are formed side by
   // side, and the signs of the differences give the wraps, so no compare
-  // waits for an add.
+  // waits for an add. Stage B has already taken the lengths off the
+  // advance, for both carries of the lower half, so each sum here is a
+  // plain two-input add.
   function automatic chip_step_t chip_step(
       input logic [CODE_LENGTH_W-1:0] base, input logic [ADVANCE_W-1:0] advance,
-      input logic [CHIP_STEP_W-1:0] minus_one, input logic [CHIP_STEP_W-1:0] minus_two);
+      input logic [CHIP_STEP_W-1:0] advance_once, input logic [CHIP_STEP_W-1:0] advance_twice);
     logic [CODE_LENGTH_W-1:0] sum;
     logic [  CHIP_STEP_W-1:0] once;
     logic [  CHIP_STEP_W-1:0] twice;
     sum   = base + CODE_LENGTH_W'(advance);
-    once  = CHIP_STEP_W'(base) + CHIP_STEP_W'(advance) + minus_one;
-    twice = CHIP_STEP_W'(base) + CHIP_STEP_W'(advance) + minus_two;
+    once  = CHIP_STEP_W'(base) + advance_once;
+    twice = CHIP_STEP_W'(base) + advance_twice;
     if (!twice[CHIP_STEP_W-1]) begin
       return '{chip: CODE_LENGTH_W'(twice), wraps: 2'd2};
     end else if (!once[CHIP_STEP_W-1]) begin
@@ -338,9 +358,9 @@ module kg_corr_nco
   // A pass that opens an epoch counts from chip 0 of period 0, and a slewed
   // pass from the slewed position. The counts are formed side by side and
   // the pass picks one at the end.
-  assign running_step = chip_step(chip_q, b_advance_q, b_minus_one_q, b_minus_two_q);
-  assign fresh_step   = chip_step('0, b_advance_q, b_minus_one_q, b_minus_two_q);
-  assign slewed_step  = chip_step(b_slew_chip_q, b_advance_q, b_minus_one_q, b_minus_two_q);
+  assign running_step = chip_step(chip_q, b_advance_q, b_once_q, b_twice_q);
+  assign fresh_step   = chip_step('0, b_advance_q, b_once_q, b_twice_q);
+  assign slewed_step  = chip_step(b_slew_chip_q, b_advance_q, b_once_q, b_twice_q);
 
   // The period counts one and two on are formed ahead of the wraps, which
   // only pick one
