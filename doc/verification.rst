@@ -977,8 +977,9 @@ planned, which do not exist yet.
      -
    * - 4.11
      - Overrun
-     - ``corr_overrun_l8``, ``sched_all_*``, ``top_overrun``,
-       ``top_overrun_seed7``, ``top_ring_full``
+     - ``corr_overrun_l8``, ``corr_overwrite_*``, ``sched_all_*``,
+       ``top_overrun``, ``top_overrun_seed7``, ``top_ring_full``,
+       ``top_random_mix_overrun``
      - ``top_overcommit``
    * - 4.12
      - Order of dumps and status records
@@ -1025,7 +1026,8 @@ planned, which do not exist yet.
    * - 7.1, 7.2
      - Ring pointers, full ring, errors, discards, re-enable, interrupt
        coalescing
-     - ``dma_*``, ``top_ring_full``, ``top_ring_error``
+     - ``dma_*``, ``top_ring_full``, ``top_ring_error``,
+       ``top_random_mix_ring_error``
      -
    * - 7.3 to 7.5
      - Record header, dump, status and channel-stop records
@@ -1230,12 +1232,15 @@ that misses a case still passes.
      - ``top_slew_backward_bit_grid``, cover point ``cg_slew``
    * - A TIC inside a half-processed block
      - ``corr_random_*``, with the TIC sample anywhere in the first six
-       blocks of a channel. ``top_time_tic_mid_block``, with TICs while the
-       engines hold the channels.
+       blocks of a channel, and ``corr_tic_edges_*`` on the first and last
+       word of a block on every lane. ``top_time_tic_mid_block``, with TICs
+       while the engines hold the channels, and ``top_random_mix_tic``.
      - Cover point ``cg_tic``
    * - Overcommitted channels forcing overrun
-     - ``corr_overrun_l8``, ``sched_all_*``, ``top_overrun``,
-       ``top_overrun_seed7`` (one engine of four lanes), ``top_ring_full``
+     - ``corr_overrun_l8``, ``corr_overwrite_*`` (a block overwritten while
+       it is read), ``sched_all_*``, ``top_overrun``, ``top_overrun_seed7``
+       (one engine of four lanes), ``top_ring_full``,
+       ``top_random_mix_overrun``
      - ``top_overcommit``
    * - The ADC clock stopping and restarting
      - ``ingest_clock_stop``, ``time_clock_stop``, ``top_clock_stop``,

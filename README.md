@@ -270,12 +270,19 @@ was while other changes were being made.
   `acq_first_cycle*` do. The loop's
   status can show old values in the first cycle after a one-cycle reset,
   before any register read can reach it.
-- `top_random_mix` reached no overrun on its seeds, mixes in no timebase
-  restart or TIC, and does not check the loop's code and carrier rate
-  registers; a variant with an error response on a ring is not written.
-  The channel model cannot follow a LATE answer to a STOP that names the
-  start epoch, and finds outcomes by tag, so no test reuses a tag on a
-  channel after a restart.
+- The random test's variants (`top_random_mix_overrun`, `_tic`,
+  `_ring_error`) force overrun by starts outside the intact window and by
+  holding the dump ring, not by more channels than the engines can serve.
+  Their ring error comes with no command queued, so only dumps are
+  discarded, and only DECERR was run. With TICs they push only commands for
+  epochs a channel cannot have reached. The channel model stops a start
+  outside the intact window at the push, while the block stops it at its
+  first dispatch, so the test sends such a channel no commands. The
+  scoreboard's overrun check cannot see a timebase restart, so no channel
+  starts before the first complete block after one. Rate register reads are
+  checked only on running channels and only where the model has settled
+  every epoch the read can come from. The logs do not tell whether a STOP
+  naming the start epoch came back LATE on these seeds.
 - Several values of the engine's job (the TIC test, sample indices, the
   slot-check limit) are registered during job preparation and must settle
   before the window fill ends, which is argued from the design and checked
