@@ -170,7 +170,15 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - ``kg_acq_control_path``
      - Reference in the testbench (``tb_acq_ref.svh``)
      - Ring and raw captures, decimation, a capture that falls behind,
-       snapshot transfers and loads, bad settings, aborts, resets
+       snapshot transfers and loads, bad settings, aborts, resets, and an
+       ABORT or restart at every cycle around the end of a search frame
+   * - ``tb_acq_first_cycle``
+     - ``kg_acq``
+     - ``tb_acq_ref.svh`` for raw captures and the memory image for loads,
+       record kinds, statuses and counts for builds and searches
+     - START, START with ABORT, ABORT alone and START with a restart in the
+       first cycle after resets of 1 to 6 cycles in mid-traffic, and ABORT
+       or restart in the second cycle
    * - ``tb_acq_engine``
      - ``kg_acq``
      - Record kinds, statuses and counts checked in the testbench
