@@ -12,7 +12,7 @@ interface kg_if_writeback;
   logic                     boundary;     // an epoch ended in this block
   logic                     update_used;  // the staged update was applied
   logic                     stopped;      // STOP applied at the boundary
-  logic                     overrun;      // slot check failed, nothing dumped
+  logic                     overrun;      // slot check failed, epoch in progress not dumped
   logic                     tic_latched;
 
   modport engine(

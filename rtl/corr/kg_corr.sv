@@ -176,25 +176,25 @@ module kg_corr
   // Pass sequencer
   // ==========================================================================
 
-  logic                                                  issue_valid;
-  pass_t                                                 issue;
-  logic             [SLOTS-1:0][       WINDOWS-1:0][5:0] chips_available;
-  logic             [SLOTS-1:0]                          slot_ready;
-  logic                                                  record_pop;
-  logic             [SLOTS-1:0][       EPOCH_W-1:0]      dump_epoch;
-  logic             [SLOTS-1:0][SAMPLE_COUNT_W-1:0]      dump_count;
-  logic             [SLOTS-1:0][              39:0]      dump_last;
-  logic             [SLOTS-1:0][               7:0]      dump_flags;
-  logic             [SLOTS-1:0][       EPOCH_W-1:0]      tic_epoch;
-  logic             [SLOTS-1:0][              31:0]      tic_code_rate;
-  logic             [SLOTS-1:0][              31:0]      tic_carrier_rate;
-  logic             [SLOTS-1:0]                          tic_latched;
-  logic             [SLOTS-1:0]                          boundary_seen;
-  result_t          [SLOTS-1:0]                          result;
-  logic             [SLOTS-1:0]                          result_used;
-  logic             [SLOTS-1:0]                          result_stopped;
-  component_state_t [SLOTS-1:0]                          result_pilot_q;
-  component_state_t [SLOTS-1:0]                          result_data_q;
+  logic                                                          issue_valid;
+  pass_t                                                         issue;
+  logic             [SLOTS-1:0][       WINDOWS-1:0][CHIPS_W-1:0] chips_available;
+  logic             [SLOTS-1:0]                                  slot_ready;
+  logic                                                          record_pop;
+  logic             [SLOTS-1:0][       EPOCH_W-1:0]              dump_epoch;
+  logic             [SLOTS-1:0][SAMPLE_COUNT_W-1:0]              dump_count;
+  logic             [SLOTS-1:0][              39:0]              dump_last;
+  logic             [SLOTS-1:0][               7:0]              dump_flags;
+  logic             [SLOTS-1:0][       EPOCH_W-1:0]              tic_epoch;
+  logic             [SLOTS-1:0][              31:0]              tic_code_rate;
+  logic             [SLOTS-1:0][              31:0]              tic_carrier_rate;
+  logic             [SLOTS-1:0]                                  tic_latched;
+  logic             [SLOTS-1:0]                                  boundary_seen;
+  result_t          [SLOTS-1:0]                                  result;
+  logic             [SLOTS-1:0]                                  result_used;
+  logic             [SLOTS-1:0]                                  result_stopped;
+  component_state_t [SLOTS-1:0]                                  result_pilot_q;
+  component_state_t [SLOTS-1:0]                                  result_data_q;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_ready
     assign slot_ready[slot] = (slot_state_q[slot] == SLOT_READY);

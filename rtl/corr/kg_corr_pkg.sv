@@ -22,6 +22,9 @@ package kg_corr_pkg;
   localparam int SLOTS = 2;
   localparam int WINDOWS = 2;  // per slot: running and slewed
   localparam int MEMORY_CHIPS_NEEDED = 32;  // eight passes ahead of the window
+  localparam int CHIP_QUEUE = 96;  // chips a memory source queues behind its window
+  localparam int CHIPS_W = $clog2(CHIP_QUEUE + 1);
+  localparam int MEMORY_CHIPS_START = 88;  // queued before a job with a memory code starts
   localparam int FLAG_LOOP = 4;  // dump flag: the loop set a rate of the epoch
   localparam int LANE_BITS = 3;  // sample within a ring word
 

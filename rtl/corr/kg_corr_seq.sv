@@ -38,7 +38,7 @@ module kg_corr_seq
     input logic         [SLOTS-1:0][   TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps,
 
     // Replica windows
-    input logic [SLOTS-1:0][WINDOWS-1:0][5:0] chips_available,
+    input logic [SLOTS-1:0][WINDOWS-1:0][CHIPS_W-1:0] chips_available,
 
     // Ring words and their slot check
     input  logic                                         word_valid,
@@ -114,7 +114,7 @@ module kg_corr_seq
   logic                              at_tic;
   logic                              at_end;
   logic                              lanes_go;
-  logic         [               5:0] chips_available_run;
+  logic         [       CHIPS_W-1:0] chips_available_run;
   logic         [               7:0] update_flags;
   logic                              dump_allowed;
   logic                              slew_cut;
@@ -126,11 +126,11 @@ module kg_corr_seq
   assign record_room = (records_reserved_q < RECORD_COUNT_W'(RECORD_DEPTH));
 
   // Passes after the slew read the slewed window. That window gives no chip
-  // before the slewed pass, and the job is not ready until it has the chips
-  // of eight passes queued, so the slewed pass is tested on the running
-  // window like the passes before it.
+  // before the slewed pass, and the job is not ready until its queue holds
+  // far more than eight passes need, so the slewed pass is tested on the
+  // running window like the passes before it.
   assign chips_available_run = chips_available[run_slot_q][slewed_q];
-  assign chips_ready = !memory_code || (chips_available_run >= 6'(MEMORY_CHIPS_NEEDED));
+  assign chips_ready = !memory_code || (chips_available_run >= CHIPS_W'(MEMORY_CHIPS_NEEDED));
 
   assign group_start = position_q & ~LANE_MASK;
   assign group_end = group_start + BLOCK_OFFSET_W'(NUM_LANES);

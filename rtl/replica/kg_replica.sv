@@ -24,12 +24,12 @@ module kg_replica
     input component_state_t                     slewed_pilot,
     input component_state_t                     slewed_data,
 
-    output logic [SLOTS-1:0]                       ready,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0]      prompt_pilot_secondary,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0]      prompt_data_secondary,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0]      slewed_pilot_secondary,
-    output logic [SLOTS-1:0][SECONDARY_W-1:0]      slewed_data_secondary,
-    output logic [SLOTS-1:0][    WINDOWS-1:0][5:0] chips_available,
+    output logic [SLOTS-1:0]                               ready,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]              prompt_pilot_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]              prompt_data_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]              slewed_pilot_secondary,
+    output logic [SLOTS-1:0][SECONDARY_W-1:0]              slewed_data_secondary,
+    output logic [SLOTS-1:0][    WINDOWS-1:0][CHIPS_W-1:0] chips_available,
 
     output component_state_t [SLOTS-1:0] tail_pilot,
     output component_state_t [SLOTS-1:0] tail_data,
@@ -137,8 +137,10 @@ module kg_replica
   // ==========================================================================
 
   // Window 0 starts at the context position and window 1 at the slewed
-  // tail. The slewed window is loaded only for a job with a slew, and the
-  // job is ready once it is full and has the chips of eight passes queued.
+  // tail. The slewed window is loaded only for a job with a slew. A job is
+  // ready once its windows are full and each memory source has nearly a
+  // full queue, so that a primary wrap early in the job finds the margin
+  // of the steady state.
   logic [SLOTS-1:0][WINDOWS-1:0][WINDOW_CHIPS-1:0] pilot_window;
   logic [SLOTS-1:0][WINDOWS-1:0][WINDOW_CHIPS-1:0] data_window;
   logic [SLOTS-1:0][WINDOWS-1:0] window_ready;
@@ -183,8 +185,9 @@ module kg_replica
       );
     end
 
-    assign ready[slot] = window_ready[slot][0] && (!slewed_used_q[slot] ||
-        (window_ready[slot][1] && (chips_available[slot][1] >= 6'(MEMORY_CHIPS_NEEDED))));
+    assign ready[slot] = window_ready[slot][0] &&
+        (chips_available[slot][0] >= CHIPS_W'(MEMORY_CHIPS_START)) && (!slewed_used_q[slot] ||
+        (window_ready[slot][1] && (chips_available[slot][1] >= CHIPS_W'(MEMORY_CHIPS_START))));
     assign prompt_pilot_secondary[slot] = pilot_secondary[slot][0];
     assign prompt_data_secondary[slot] = data_secondary[slot][0];
     assign slewed_pilot_secondary[slot] = pilot_secondary[slot][1];
@@ -197,8 +200,15 @@ module kg_replica
   // Code-memory requests
   // ==========================================================================
 
-  // Fixed priority by requester index. Every requester keeps at most two
-  // reads open, so none waits long.
+  // Fixed priority by requester index, with the slot of the last pass ahead
+  // of the other. The fill of the next job then cannot hold back the running
+  // window at a primary wrap. Every requester keeps at most two reads open,
+  // so none waits long.
+  localparam int SLOT_REQUESTERS = FETCHES * WINDOWS;
+
+  logic                                       priority_slot_q;
+  logic [      SLOTS-1:0]                     slot_requesting;
+  logic [ REQUESTERS-1:0]                     candidate;
   logic [ REQUESTERS-1:0]                     request_valid;
   logic [ REQUESTERS-1:0][CODEMEM_ADDR_W-1:0] request_addr;
   logic [ REQUESTERS-1:0]                     grant;
@@ -215,11 +225,33 @@ module kg_replica
   assign request_addr  = fetch_addr;
   assign route_full    = (route_count_q == (ROUTE_W + 1)'(ROUTE_DEPTH));
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      priority_slot_q <= 1'b0;
+    end else if (pass_valid) begin
+      priority_slot_q <= pass_slot;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_requesting[slot] = |request_valid[slot*SLOT_REQUESTERS+:SLOT_REQUESTERS];
+    end
+    candidate = request_valid;
+    if (slot_requesting[priority_slot_q]) begin
+      for (int requester = 0; requester < REQUESTERS; requester++) begin
+        if ((requester / SLOT_REQUESTERS) != int'(priority_slot_q)) begin
+          candidate[requester] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     grant       = '0;
     grant_index = '0;
     for (int requester = REQUESTERS - 1; requester >= 0; requester--) begin
-      if (request_valid[requester]) begin
+      if (candidate[requester]) begin
         grant            = '0;
         grant[requester] = 1'b1;
         grant_index      = REQUESTER_W'(requester);

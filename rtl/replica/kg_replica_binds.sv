@@ -5,7 +5,8 @@
 bind kg_replica_source kg_replica_checker #(
     .SEGMENTS(SEGMENTS),
     .COUNT_W (QUEUE_COUNT_W),
-    .SHIFTS  (SHIFTS)
+    .SHIFTS  (SHIFTS),
+    .QUEUE   (QUEUE)
 ) replica_checker (
     .clk        (clk),
     .rst_n      (rst_n),

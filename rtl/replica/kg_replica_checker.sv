@@ -4,8 +4,9 @@
 
 module kg_replica_checker #(
     parameter int SEGMENTS = 2,
-    parameter int COUNT_W  = 6,
-    parameter int SHIFTS   = 5
+    parameter int COUNT_W  = 7,
+    parameter int SHIFTS   = 5,
+    parameter int QUEUE    = 96
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,5 +50,9 @@ module kg_replica_checker #(
 
   a_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n || clear || load) memory |-> (take <= count));
+
+  a_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || load)
+                   memory |-> (count <= COUNT_W'(QUEUE)));
 
 endmodule

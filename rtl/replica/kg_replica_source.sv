@@ -22,11 +22,11 @@ module kg_replica_source
     input logic             [CODE_LENGTH_W-1:0] start_chip,
     input component_state_t                     load_state,
 
-    output logic [       3:0]                  head_value,
-    output logic [       3:0][SECONDARY_W-1:0] head_secondary,
-    output logic [       5:0]                  head_available,
-    output logic                               head_four,
-    input  logic [SHIFTS-1:0]                  head_take,
+    output logic [        3:0]                  head_value,
+    output logic [        3:0][SECONDARY_W-1:0] head_secondary,
+    output logic [CHIPS_W-1:0]                  head_available,
+    output logic                                head_four,
+    input  logic [ SHIFTS-1:0]                  head_take,
 
     input  logic             [SHIFTS-1:0] tail_advance,
     output component_state_t              tail_state,
@@ -39,8 +39,8 @@ module kg_replica_source
 );
 
   localparam int STEPS = 4;
-  localparam int QUEUE = 48;
-  localparam int QUEUE_COUNT_W = $clog2(QUEUE + 1);
+  localparam int QUEUE = CHIP_QUEUE;
+  localparam int QUEUE_COUNT_W = CHIPS_W;
   localparam int UNLOAD = 8;
   localparam int SEGMENTS = 2;
   localparam int CHIP_SUM_W = CODE_LENGTH_W + 1;
@@ -398,7 +398,9 @@ module kg_replica_source
     end
   end
 
-  assign take_select = memory ? head_take : SHIFTS'(1);
+  // An LFSR source shifts its unused queue with every take but keeps its
+  // count at zero, so the take waits for no code-source flag.
+  assign take_select = head_take;
 
   // The chip data is picked by a one-hot copy of the read index, which
   // keeps the index fanout off the queue insert.
@@ -410,9 +412,11 @@ module kg_replica_source
   end
 
   // A whole unload step fits while the queue holds at most QUEUE - 8 chips.
-  // The unload starts a cycle after the count falls to that level, and a
-  // pass can take four chips meanwhile, so the queue is 48 deep to keep the
-  // count at the engine's 32-chip issue threshold or above at full rate.
+  // At a primary wrap the end of the period and a base that is not
+  // word-aligned give two short segments in a row, and the next full word is
+  // requested only once the first of them is unloaded. The queue is 96 deep,
+  // so that at full rate its count stays at the engine's 32-chip issue
+  // threshold or above through that read and a few cycles of port waiting.
   assign unload_go    = memory && segment_ready_q[read_index_q] && count_room_q;
   assign unload       = unload_go ? segment_unload[read_index_q] : '0;
   assign segment_done = unload_go && segment_last[read_index_q];
@@ -437,13 +441,17 @@ module kg_replica_source
 
   // Shift out the taken chips and append the unloaded ones behind the rest
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || load) begin
+    if (!rst_n || clear) begin
       count_q      <= '0;
       count_four_q <= 1'b0;
       count_room_q <= 1'b1;
+    end else if (load) begin
+      count_q      <= '0;
+      count_four_q <= !memory;
+      count_room_q <= 1'b1;
     end else begin
-      count_q      <= count_next;
-      count_four_q <= count_four_next;
+      count_q      <= memory ? count_next : '0;
+      count_four_q <= !memory || count_four_next;
       count_room_q <= count_room_next;
     end
   end
@@ -490,8 +498,8 @@ module kg_replica_source
           (head_wrapped[step] ? head_secondary_once_bit : head_secondary_bit);
       head_secondary[step] = head_wrapped[step] ? head_secondary_once : head_q.secondary;
     end
-    head_available = memory ? 6'(count_q) : 6'd63;
-    head_four      = !memory || count_four_q;
+    head_available = memory ? count_q : '1;
+    head_four      = count_four_q;
   end
 
 endmodule

@@ -23,7 +23,7 @@ module kg_replica_window
     input  logic [      SHIFTS-1:0] advance,
     output logic [WINDOW_CHIPS-1:0] pilot_window,
     output logic [WINDOW_CHIPS-1:0] data_window,
-    output logic [             5:0] chips_available,
+    output logic [     CHIPS_W-1:0] chips_available,
 
     output component_state_t tail_pilot,
     output component_state_t tail_data,
@@ -161,15 +161,15 @@ module kg_replica_window
   // Sources
   // ==========================================================================
 
-  logic [       3:0]                  pilot_value;
-  logic [       3:0]                  data_value;
-  logic [       3:0][SECONDARY_W-1:0] pilot_secondary;
-  logic [       3:0][SECONDARY_W-1:0] data_secondary;
-  logic [       5:0]                  pilot_available;
-  logic [       5:0]                  data_available;
-  logic                               pilot_four;
-  logic                               data_four;
-  logic [SHIFTS-1:0]                  tail_advance;
+  logic [        3:0]                  pilot_value;
+  logic [        3:0]                  data_value;
+  logic [        3:0][SECONDARY_W-1:0] pilot_secondary;
+  logic [        3:0][SECONDARY_W-1:0] data_secondary;
+  logic [CHIPS_W-1:0]                  pilot_available;
+  logic [CHIPS_W-1:0]                  data_available;
+  logic                                pilot_four;
+  logic                                data_four;
+  logic [ SHIFTS-1:0]                  tail_advance;
 
   kg_replica_source pilot_source (
       .clk             (clk),

@@ -62,6 +62,8 @@ typedef struct {
   int boundary_seen, update_used, tic_latched;
   int boundary_pending; /* the epoch ended on the last sample of a block */
   int64_t slew_sample;  /* first sample after the last slew */
+  int slew_quotient;    /* primary wraps of the last slew */
+  int slew_secondary;   /* pilot secondary index before it */
 } channel_t;
 
 static channel_t channels[CHANNELS];
@@ -291,6 +293,8 @@ static void apply(channel_t *c, const merged_t *m, int at_start) {
   if (m->slew_valid) {
     slew_t s = slew_position(c, m->slew, at_start);
     uint64_t sum;
+    c->slew_quotient = s.quotient;
+    c->slew_secondary = c->secondary[0];
     c->chip = s.chip;
     c->period = s.period;
     for (int w = 0; w < 2; w++)
@@ -480,6 +484,13 @@ long long cref_slew_sample(int ch, long long end) {
   sample = channels[ch].slew_sample;
   channels[ch] = saved;
   return sample;
+}
+
+/* Primary wraps of the last slew applied and the pilot secondary index
+   before it */
+void cref_last_slew(int ch, int *quotient, int *secondary) {
+  *quotient = channels[ch].slew_quotient;
+  *secondary = channels[ch].slew_secondary;
 }
 
 /* ==========================================================================

@@ -94,6 +94,11 @@ module tb_corr;
     input int ch,
     input longint end_sample
   );
+  import "DPI-C" function void cref_last_slew(
+    input int ch,
+    output int quotient,
+    output int secondary
+  );
   import "DPI-C" function int cref_update(
     input int ch,
     input int epoch,
@@ -159,6 +164,10 @@ module tb_corr;
 
   // Long memory codes in the split mode
   bit split_memory = 1'b0;
+
+  // TIC samples on the first and last word of a block, each lane in turn
+  bit tic_edges = 1'b0;
+  int tic_edge_count = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -307,6 +316,25 @@ module tb_corr;
   bit          mid_traffic_done = 1'b0;
   int          dropped_jobs = 0;
   int          overrun_channel = -1;
+
+  // Slew of the job in hand, sampled when its write-back arrives
+  bit          slew_seen               [      CHANNELS];
+  bit          slew_backward           [      CHANNELS];
+  int          slew_wraps              [      CHANNELS];
+  bit          slew_secondary_wrap     [      CHANNELS];
+  bit          slew_lengthened         [      CHANNELS];
+
+  covergroup cg_slew with function sample (bit backward, int wraps, bit secondary_wrap,
+                                           bit lengthened);
+    cp_direction: coverpoint backward {bins forward = {1'b0}; bins backward = {1'b1};}
+    cp_wraps: coverpoint wraps {bins none = {0}; bins one = {1}; bins several = {[2:1000000]};}
+    cp_secondary: coverpoint secondary_wrap {bins kept = {1'b0}; bins crossed = {1'b1};}
+    cp_lengthened: coverpoint lengthened {bins kept = {1'b0}; bins lengthened = {1'b1};}
+    cx_wraps: cross cp_direction, cp_wraps, cp_lengthened;
+    cx_secondary: cross cp_direction, cp_secondary, cp_lengthened;
+  endgroup
+
+  cg_slew slew_cover = new();
 
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
@@ -507,12 +535,21 @@ module tb_corr;
         cref_command(ch, epoch, CMD_SLEW, longint'(value));
       end
     end
-    if ($urandom_range(0, 3) == 0) begin
+    if ($urandom_range(0, 3) == 0 && ch != overrun_channel) begin
       cref_command(ch, e0 + random_range(0, 12), CMD_STOP, 0);
     end
 
     tic_sample[ch]  = n0 + random_range(0, 6 * BLOCK_SAMPLES);
-    tic_pending[ch] = ($urandom_range(0, 1) == 0) && (slew_case != "tic");
+    tic_pending[ch] = ($urandom_range(0, 1) == 0) && (slew_case != "tic") &&
+        (ch != overrun_channel);
+    if (tic_edges) begin
+      tic_sample[ch] = (n0 / BLOCK_SAMPLES + random_range(1, 3)) * BLOCK_SAMPLES +
+          tic_edge_count % LANES_PER_WORD;
+      if ((tic_edge_count / LANES_PER_WORD) % 2 == 1)
+        tic_sample[ch] += (BLOCK_WORDS - 1) * LANES_PER_WORD;
+      tic_pending[ch] = 1'b1;
+      tic_edge_count++;
+    end
     if (tic_pending[ch]) cref_tic(ch, tic_sample[ch]);
 
     next_block[ch]  = n0 / BLOCK_SAMPLES;
@@ -650,9 +687,16 @@ module tb_corr;
 
             ring_write_to(cfg[ch].band, block);
             if (ch == overrun_channel && block == overrun_block) begin
-              // The writer has started block k + 8 in the slot of this block
-              ring_write_to(cfg[ch].band, block + RING_SLOTS);
               overrun_job[ch] = 1'b1;
+              if (mode == "overwrite") begin
+                // Block k is the oldest intact block (B - 6), and the writer
+                // reaches its slot with block k + 8 while the engine reads it
+                ring_write_to(cfg[ch].band, block + RING_SLOTS - 2);
+                overwrite_armed = 1'b1;
+              end else begin
+                // The writer has started block k + 8 in the slot of this block
+                ring_write_to(cfg[ch].band, block + RING_SLOTS);
+              end
             end
 
             dispatch.valid        <= 1'b1;
@@ -674,8 +718,16 @@ module tb_corr;
               tic_pending[ch] = 1'b0;
               tic_lanes[tic_sample[ch]%8]++;
             end
+            slew_seen[ch] = 1'b0;
             if (flags[1] && update_valid != 0 && update_words[7] != 0) begin
-              int whole;
+              int whole, quotient, secondary;
+              cref_last_slew(ch, quotient, secondary);
+              slew_seen[ch] = 1'b1;
+              slew_backward[ch] = int'(update_words[8]) < 0;
+              slew_wraps[ch] = (quotient < 0) ? -quotient : quotient;
+              slew_secondary_wrap[ch] = (secondary + quotient < 0) ||
+                  (secondary + quotient >= int'(cfg[ch].pilot.secondary_length));
+              slew_lengthened[ch] = update_words[13] != 0;
               whole = int'(update_words[8]) >>> 8;
               slews++;
               if (whole < 0) slews_back++;
@@ -746,13 +798,15 @@ module tb_corr;
       if (dumps.data[3:0] == REC_DUMP && dumps.data[16+FLAG_RING_OFF]) ring_off_dumps++;
       if (ch >= channel_count) begin
         fail($sformatf("record for channel %0d, which does not exist", ch));
-      end else if (overrun_job[ch]) begin
-        fail($sformatf("record of channel %0d in a block that failed its slot check", ch));
       end else if (cref_pop(ch, words) == 0) begin
         fail($sformatf("unexpected record kind %0d for channel %0d", dumps.data[3:0], ch));
       end else begin
+        // An epoch that ended before the overwrite of its block can still be
+        // dumped, and then only with the samples read before it
         for (int word = 0; word < RECORD_WORDS; word++) expected[32*word+:32] = words[word];
-        if (dumps.data !== expected) begin
+        if (dumps.data !== expected && overrun_job[ch]) begin
+          fail($sformatf("record of channel %0d from overwritten samples of its block", ch));
+        end else if (dumps.data !== expected) begin
           fail($sformatf(
                "record mismatch, channel %0d kind %0d\n  got      %h\n  expected %h",
                ch,
@@ -787,6 +841,7 @@ module tb_corr;
         fail($sformatf("write-back for channel %0d that is not held", ch));
       end else if (overrun_job[ch]) begin
         check_field(ch, "overrun", writeback.overrun, 1);
+        overrun_writebacks++;
         held[ch] = 1'b0;
         jobs_done++;
         // The block was overwritten, so its expected records are void
@@ -830,9 +885,37 @@ module tb_corr;
           check_field(ch, $sformatf("accumulator %0d Q", tap), got.accumulators[tap][1],
                       want.accumulators[tap][1]);
         end
+        if (slew_seen[ch] && writeback.update_used) begin
+          slew_cover.sample(slew_backward[ch], slew_wraps[ch], slew_secondary_wrap[ch],
+                            slew_lengthened[ch]);
+        end
         held[ch] = 1'b0;
         jobs_done++;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Ring overwrite during a block read
+  // ==========================================================================
+
+  // The writer starts block k + 8 after the engine has taken overwrite_word
+  // words of block k, so only the end-of-block slot check can find it
+  bit overwrite_armed = 1'b0;
+  int overwrite_word = 0;
+  int overwrite_reads = 0;
+  int overwrites = 0;
+  int overrun_writebacks = 0;
+
+  always @(posedge clk) begin
+    if (overwrite_armed && ring.req_valid && ring.req_ready && ring.req_band == BAND_L5 &&
+        int'(ring.req_word) / BLOCK_WORDS == int'(overrun_block % RING_SLOTS)) begin
+      if (overwrite_reads == overwrite_word) begin
+        ring_write_to(BAND_L5, overrun_block + RING_SLOTS);
+        overwrite_armed = 1'b0;
+        overwrites++;
+      end
+      overwrite_reads++;
     end
   end
 
@@ -854,14 +937,17 @@ module tb_corr;
     jobs_done = jobs_sent;
   endfunction
 
+  // A mode without a restart or reset leaves its cycle at -1, which must not
+  // match cycle 0 and drop the first jobs
   always @(posedge clk) begin
-    timebase.restart <= (cycle == restart_cycle);
-    if ((cycle == restart_cycle + 1) || (cycle == reset_cycle + 1)) begin
+    timebase.restart <= (restart_cycle >= 0) && (cycle == restart_cycle);
+    if (((restart_cycle >= 0) && (cycle == restart_cycle + 1)) ||
+        ((reset_cycle >= 0) && (cycle == reset_cycle + 1))) begin
       drop_all();
       dispatch.valid <= 1'b0;
     end
-    if (cycle == reset_cycle) rst_n <= 1'b0;
-    if (cycle == reset_cycle + 4) rst_n <= 1'b1;
+    if ((reset_cycle >= 0) && (cycle == reset_cycle)) rst_n <= 1'b0;
+    if ((reset_cycle >= 0) && (cycle == reset_cycle + 4)) rst_n <= 1'b1;
   end
 
   // ==========================================================================
@@ -998,6 +1084,7 @@ module tb_corr;
     fast_code = $test$plusargs("fast_code");
     codemem_loads = $test$plusargs("codemem_loads");
     split_memory = $test$plusargs("split_memory");
+    tic_edges = $test$plusargs("tic_edges");
     void'($value$plusargs("slew_case=%s", slew_case));
     void'($urandom(seed));
     cref_seed(seed);
@@ -1013,7 +1100,7 @@ module tb_corr;
 
     channel_count = CHANNELS;
     foreach (restarts_left[ch])
-    restarts_left[ch] = (mode == "throughput") ? 0 : ((mode == "split") ? 8 : 3);
+    restarts_left[ch] = (mode == "throughput") ? 0 : ((mode == "split" || tic_edges) ? 8 : 3);
     case (mode)
       "throughput": begin
         stall_percent = 0;
@@ -1023,13 +1110,15 @@ module tb_corr;
         for (int ch = 0; ch < CHANNELS; ch++)
         configure(ch, random_range(0, 2), ch[0], 1'b1, ch[1], 1, 1'b0);
       end
-      "overrun": begin
+      // Channel 0 runs alone on L5 with no STOP or TIC, so it reaches its
+      // overrun block
+      "overrun", "overwrite": begin
+        overrun_channel = 0;
         configure(0, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b0);
         for (int ch = 1; ch < CHANNELS; ch++)
         configure(ch, random_range(0, 1), 1'b0, 1'b0, 1'b0, 1, 1'b0);
-        tic_pending[0]  = 1'b0;
-        overrun_channel = 0;
-        overrun_block   = next_block[0] + 3;
+        overrun_block = next_block[0] + 3;
+        overwrite_word = random_range(0, BLOCK_WORDS - 2);
       end
       "split": begin
         stall_percent = 0;
@@ -1082,6 +1171,16 @@ module tb_corr;
     $display(
         "tb_corr: slew case '%s': %0d start slews, %0d slews with a stop, %0d TICs at a slew (%0d on the slew sample, %0d of them on lane 0)",
         slew_case, start_slews, stop_slews, tic_slews, tic_on_slew, tic_on_slew_lane0);
+    if (overrun_channel >= 0) begin
+      $display("tb_corr: overrun block %0d, %0d overrun write-backs", overrun_block,
+               overrun_writebacks);
+      if (mode == "overwrite") begin
+        $display("tb_corr: %0d overwrites after %0d words of the block", overwrites,
+                 overwrite_word);
+      end
+      if (overrun_writebacks == 0) fail("the overrun block was never written back");
+      if (mode == "overwrite" && overwrites == 0) fail("the overrun block was never overwritten");
+    end
     if (slew_case == "wrap" && (slews_wrap_forward == 0 || slews_wrap_back == 0))
       fail("no slew across the primary wrap in one direction");
     if (slew_case == "min_epoch" && (slews_min_epoch == 0 || slews_lengthened == 0))
