@@ -485,8 +485,11 @@ first window and starts at the slewed tail, the chip 16 before the slewed
 prompt. The LFSR states come from the slew positioner. The secondary
 indices are worked out by the job preparation from the context's indices,
 the primary wraps up to the slew and the slew's move, reduced modulo each
-secondary length. The job is ready when both windows are full and the
-second has the chips of eight passes queued. The slewed pass switches the
+secondary length. The job is ready when both windows are full and every
+memory-code source has 88 of its 96 chips queued. The replica serves the
+code-memory requests of the slot that ran the last pass ahead of the fill
+of the other slot, so the job in progress keeps its queue filled across a
+primary code wrap. The slewed pass switches the
 slot to the second window, and the write-back takes its tail state from the
 window in use.
 
@@ -1495,7 +1498,10 @@ per 128 chips, which at two samples a cycle and at most one chip per sample
 is 1.6%. DMA loads are limited to one cycle in four (25%). The worst total is
 76.6% with four engines and 51.6% in the default build. With the usual tap
 spread of a few chips the span touches six words, and an engine needs 14
-reads per block.
+reads per block. A slewed job refills its second window as well, and
+``replica_port_share_l8`` measured up to 26 reads per job and at most 28 in
+any 128 cycles, 21.9% of the port, against one engine's share of 47 reads
+in the default build.
 
 12.5 Other loads
 ----------------

@@ -372,12 +372,14 @@ are listed in the following table.
        ``corr_split_slew_memory_l8`` (``make test``). The replica with one
        window per slot stalls in the same way.
      - Target missed
-     - The chip queue of each memory source is 48 deep, which keeps 32 or
-       more queued at the full rate. The same row then runs at 0.998 words
-       a cycle. An epoch end on a primary wrap still costs up to 6 cycles
-       with memory codes, because the end of the period and a code base
-       inside a word give two short reads in a row.
-     - ``corr_split_slew_memory_l8`` (known failure, split cost), and
+     - The chip queue of each memory source is 96 deep, a job starts only
+       when every memory source has 88 queued, and the replica serves the
+       slot in use ahead of the other slot's fill. An epoch end on a
+       primary wrap then costs at most one cycle with memory codes, with
+       and without a slew, up to a code-memory latency of 12 cycles.
+     - ``corr_split_slew_memory_l8``, ``corr_split_memory_l8``,
+       ``corr_split_slew_memory_l4``, ``corr_split_memory_latency_l8`` and
+       ``replica_port_share_l8``, and
        ``corr_slew_wrap_l8``, ``corr_slew_wrap_l4``,
        ``corr_slew_min_epoch_l8``, ``corr_slew_start_l8``,
        ``corr_slew_stop_l8``, ``corr_slew_tic_l8``, ``corr_slew_tic_l4``,

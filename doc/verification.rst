@@ -415,9 +415,7 @@ no logic can rely on initial values. Every testbench has a cycle watchdog
 that fails the run. The runner stops a run after 1,200 s of wall-clock time
 (``TEST_TIMEOUT``) and reports TIMEOUT, and reports a run that does not
 compile as BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays
-in the table and does not fail ``make test``. One row is marked so today,
-``corr_split_slew_memory_l8``, because with a memory code an epoch end on a
-primary code wrap costs the engine up to 6 cycles against one.
+in the table and does not fail ``make test``. No row is marked so today.
 
 1.7 Mutants
 -----------
@@ -1869,8 +1867,10 @@ that row has measured it, from the row's log.
 
 The following is not covered by any test today.
 
-* ``corr_split_slew_memory_l8`` is a known failure: with a memory code, an
-  epoch end on a primary code wrap costs up to 6 engine cycles.
+* No row measures the epoch split with memory codes shorter than about
+  100 chips, whose wraps come closer together than the queue refills.
+* No row runs four engines reading memory codes with slews at once, which
+  can pass their share of the code-memory port.
 * Both waivers of the mutant table are used.
 * The tests named as planned in section 2, among them the wait of a channel
   on an incomplete block, a push of a failing command to a full queue at the
@@ -1886,7 +1886,6 @@ The following is not covered by any test today.
   that only other parameter sets elaborate is not counted.
 * CI with coverage and the proofs is estimated at 44 minutes on eight
   cores (section 1.9), past the half hour it aims at.
-* The cover points that section 3.2 lists as unmet.
 * The loop engine proof is bounded at depth 112, which takes two records
   through the engine.
 * The corner-case counts printed by ``tb_corr`` and ``tb_sched`` are not

@@ -104,7 +104,7 @@ that produced it.
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`, `top_notch_*`) |
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
-| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew (0 without a slew when the end is group-aligned); with a memory code, up to 6 on a primary code wrap (known failure) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`) |
+| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
 | Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +20 ps (964,036 cells), on the replica window's chip source | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -29.7 ps, on the L1/E1 requantizer's high part | `make synth` (same run) |
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (`top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered), on the tree before the last reset and timing changes | `make gates` |
@@ -204,17 +204,21 @@ was while other changes were being made.
   event FIFO Gray pointer until its link handshake, stay unknown after
   reset; they were judged data under reset valid flags by their names and
   not reviewed one by one.
-- With memory codes, an epoch end on a primary code wrap costs up to 6
-  engine cycles, and up to 2 with a slew, against one
-  (`corr_split_slew_memory_l8`, a known failure). The end of the code
-  period and a code base that is not word-aligned give two short reads of
-  the code memory in a row. The second replica window per job slot, which
-  brought the split with a slew from 19 cycles to one, grew the engine and
-  replica by about 22% in area, and doubles the window fill reads of a
-  slewed memory-code job, which was not measured against the code
-  memory's load share. Every job's preparation now waits for the reduction
-  of the slewed secondary index, up to about 7 cycles when the epoch end is
-  far, which the occupancy rows include but no row measures alone.
+- Each memory-code source of the replica queues 96 chips, a job starts only
+  when every memory source has 88 queued, and the slot in use is served
+  ahead of the other slot's fill, so an epoch end on a primary code wrap
+  costs one cycle. This holds up to a code-memory latency of 12 cycles (6
+  at 14) in a sweep outside the suite, and memory codes shorter than about
+  100 chips were not measured. A slewed job reads up to 26 code-memory
+  words and a 128-cycle window up to 28 (`replica_port_share_l8`), against
+  the 16 reads per block of `doc/architecture.rst` section 12.4, within one
+  engine's share of the default build; four engines bursting together
+  could pass theirs, and nothing tests that. The second replica window per
+  job slot grew the engine and replica by about 22% in area, and the
+  deeper queue by 2.9% more (123,301 cells alone). Every job's preparation
+  waits for the reduction of the slewed secondary index, up to about 7
+  cycles when the epoch end is far, which the occupancy rows include but no
+  row measures alone.
 - The C/N0 estimator of section 6.6 is biased away from the set value in
   double precision as well as in the hardware (`top_loop_cn0_steps` reads
   45 dB-Hz for a set 27, double precision 44.87; `top_loop_pull_in` reads
