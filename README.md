@@ -105,12 +105,12 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +20 ps (964,036 cells), on the replica window's chip source | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -29.7 ps, on the L1/E1 requantizer's high part | `make synth` (same run) |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +170 ps (974,434 cells): +20 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +54.2 ps: -95.8 ps against the period less the 150 ps setup margin, on the loop filter's multiplier | `make synth` (same run) |
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (`top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered), on the tree before the last reset and timing changes | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 12 of 13 units pass; `kg_acq` fails (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
-| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.0% lines, 97.2% branches overall); 49 of 54 cover points hit, 5 unmet as listed | `make coverage` |
+| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
 
 `make pnr` takes the layout build unit by unit. Each unit is synthesized
 alone against `syn/unit.sdc` and laid out from `syn/config.mk`, and its
@@ -153,18 +153,19 @@ was while other changes were being made.
   `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
   runs 11 short top rows; the other top rows, the further parameter sets and
   the model rows are not counted. The loop proof is bounded at depth 112.
-- `make synth` of the whole top (964,036 cells) meets 575 MHz by 20 ps by
-  the layout estimate, on the replica window's chip source, and misses by
-  29.7 ps in the netlist as written. The worst paths as written are the
-  L1/E1 requantizer's high part (-29.7 ps), the scheduler's window read
-  data (-28.7) and the loop CORDIC's normalization (-27.0). A run earlier
-  in the day missed by 172 ps, on the loop's intake lock lookup, the engine
-  NCO's secondary index and the positioner's magnitude, which were then
-  retimed. Alone (`make synth-unit`), the loop had +114 ps as written, the
-  engine with the replica +76, the scheduler +57 to +122, the time unit +90
-  and the acquisition engine -47 ps (+11 by the estimate). Results of
-  nearly the same RTL moved by 100 to 200 ps between runs, because
-  synthesis trades spare time for area, so these margins are not stable.
+- `make synth` of the whole top (974,434 cells) is constrained with a
+  setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
+  synthesis keeps no margin of its own and trades spare time for area. The
+  netlist as written then meets 575 MHz by 54.2 ps and the layout estimate
+  by 170 ps. The worst paths as written are the loop filter's multiplier
+  slices (+54.2 ps at 575 MHz), the notch estimate and tone products
+  (+71 to +79) and the replica window's chip queue (+85). The unit
+  constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`) carry
+  no such margin. Alone and without it, the engine with the replica had
+  -33.9 ps as written (+28 by the estimate, 123,301 cells), the scheduler
+  +112.5 (+37.8), the mitigation +73.0 and the loop +89.4. Results of nearly
+  the same RTL moved by 100 to 200 ps between runs, so these margins are
+  not stable.
   The acquisition engine, the mitigation (restart to 1,071 endpoints), the
   loop, the scheduler and the time unit take their clears through
   registered trees (`kg_clear_tree`). The acquisition's job sequencer takes
