@@ -201,8 +201,11 @@ model:
 
 # Every unit of the layout build is synthesized alone against the unit
 # constraints, laid out from the one layout configuration and compared with
-# its RTL. Fields: module, file lists, parameters (- for none) and reset
-# ports, words joined by commas. The top's own glue is not laid out.
+# its RTL. Fields: module, file lists or files, parameters and reset ports
+# (- for none), words joined by commas. The acquisition engine is taken as
+# its sub-units, its clear tree at the larger of its two sizes and
+# kg_acq_glue, which holds the rest of its own logic. The top's own logic is
+# kg_load_select, a unit with no clock.
 PNR_DIR      := $(BUILD)/pnr
 PNR_BUILD    := layout
 PNR_CHANNELS := $(call build_field,$(PNR_BUILD),2)
@@ -210,6 +213,17 @@ PNR_ENGINES  := $(call build_field,$(PNR_BUILD),3)
 PNR_LANES    := $(call build_field,$(PNR_BUILD),4)
 PNR_POINTS   := $(call build_field,$(PNR_BUILD),5)
 PNR_CLIENTS  := $(shell echo $$(( $(PNR_ENGINES) + 1 )))
+PNR_ACQ_LISTS := rtl/dfe/dfe.f,rtl/acq/acq.f
+
+# Copies of the larger clear tree of kg_acq, as kg_acq_glue counts them
+PNR_ACQ_GROUPS := $(shell awk 'BEGIN { for (p = $(PNR_POINTS); p > 1; p /= 2) n++; print 7 + 2 * (int(n / 2) + 2) + 3 }')
+
+# Units of logic alone, with no clock port
+PNR_UNCLOCKED := kg_load_select
+
+# Units whose equivalence needs the larger memory budget. The inverse
+# transform was proved with a peak of 7.9 GB.
+PNR_EQ_LARGE := kg_acq_fft_forward kg_acq_fft_inverse
 
 PNR_UNITS := \
 	kg_ingest:rtl/ingest/ingest.f:-:core_rst_n,adc_rst_n \
@@ -223,13 +237,28 @@ PNR_UNITS := \
 	kg_loop:rtl/loop/loop.f:NUM_CHANNELS=$(PNR_CHANNELS):rst_n \
 	kg_codemem:rtl/codemem/codemem.f:NUM_CLIENTS=$(PNR_CLIENTS):rst_n \
 	kg_corr:rtl/replica/replica.f,rtl/corr/corr.f:NUM_LANES=$(PNR_LANES),ENGINE_INDEX=0:rst_n \
-	kg_acq:rtl/dfe/dfe.f,rtl/acq/acq.f:FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
-	kg_time:rtl/time/time.f:NUM_CHANNELS=$(PNR_CHANNELS):core_rst_n,adc_rst_n
+	kg_acq_glue:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_clear_tree:-:COPIES=$(PNR_ACQ_GROUPS):- \
+	kg_acq_control_path:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n,port_rst_n \
+	kg_acq_cache:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_acq_doppler:$(PNR_ACQ_LISTS):-:rst_n \
+	kg_acq_replica:$(PNR_ACQ_LISTS):-:rst_n \
+	kg_acq_fft_forward:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):group_rst_n \
+	kg_acq_spectrum:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_acq_spectrum_build:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_acq_fft_inverse:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):group_rst_n \
+	kg_acq_power:$(PNR_ACQ_LISTS):-:rst_n \
+	kg_acq_accum:$(PNR_ACQ_LISTS):FFT_MAX_POINTS=$(PNR_POINTS):rst_n \
+	kg_acq_peak:$(PNR_ACQ_LISTS):-:rst_n \
+	kg_time:rtl/time/time.f:NUM_CHANNELS=$(PNR_CHANNELS):core_rst_n,adc_rst_n \
+	kg_load_select:rtl/top/kg_load_select.sv:-:-
 
 pnr_entry   = $(filter $(1):%,$(PNR_UNITS))
 pnr_field   = $(subst $(comma),$(space),$(word $(2),$(subst :, ,$(call pnr_entry,$(1)))))
 pnr_params  = $(filter-out -,$(call pnr_field,$(1),3))
-pnr_clocks  = $(if $(filter adc_rst_n,$(call pnr_field,$(1),4)),core_clk adc_clk,clk)
+pnr_resets  = $(filter-out -,$(call pnr_field,$(1),4))
+pnr_lists   = $(filter-out -,$(call pnr_field,$(1),2))
+pnr_clocks  = $(if $(filter adc_rst_n,$(call pnr_resets,$(1))),core_clk adc_clk,$(if $(filter $(1),$(PNR_UNCLOCKED)),,clk))
 PNR_MODULES := $(foreach entry,$(PNR_UNITS),$(word 1,$(subst :, ,$(entry))))
 
 # A subset, for example make pnr PNR_ONLY='kg_dfe kg_loop'
@@ -254,14 +283,17 @@ pnr:
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: every unit routed with no DRC, setup or hold violation, and equivalent to its RTL"
 
-pnr-unit: RESET_PORTS = $(call pnr_field,$(PNR_UNIT),4)
+pnr-unit: RESET_PORTS = $(call pnr_resets,$(PNR_UNIT))
+pnr-unit: EQ_LARGE = $(filter $(PNR_UNIT),$(PNR_EQ_LARGE))
 pnr-unit:
 	@if [ -z "$(PNR_UNIT)" ] || [ -z "$(call pnr_entry,$(PNR_UNIT))" ]; then \
 		echo "pnr-unit: PNR_UNIT must be one of $(PNR_MODULES)"; exit 1; fi
-	@$(call check_lists,$(COMMON_LIST) $(call pnr_field,$(PNR_UNIT),2))
+	@$(call check_lists,$(COMMON_LIST) $(call pnr_lists,$(PNR_UNIT)))
 	@rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)/synth
 	@date +%s > $(PNR_UNIT_DIR)/start
-	@printf -- '-f %s\n' $(COMMON_LIST) $(call pnr_field,$(PNR_UNIT),2) > $(PNR_UNIT_DIR)/synth/unit.f
+	@for item in $(COMMON_LIST) $(call pnr_lists,$(PNR_UNIT)); do \
+		case $$item in *.f) echo "-f $$item" ;; *) echo "$$item" ;; esac; \
+	done > $(PNR_UNIT_DIR)/synth/unit.f
 	@echo "$(PNR_UNIT): synthesis with $(or $(call pnr_params,$(PNR_UNIT)),default parameters)"
 	@$(call SYNTH_CMD,$(PNR_UNIT),$(PNR_UNIT_DIR)/synth/unit.f,$(call pnr_params,$(PNR_UNIT)),$(PNR_UNIT_DIR)/synth,$(UNIT_SDC)) \
 		|| $(call pnr_fail,synthesis stopped)
@@ -271,8 +303,8 @@ pnr-unit:
 		> $(PNR_UNIT_DIR)/layout.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/layout.log; $(call pnr_fail,layout stopped); }
 	@echo "$(PNR_UNIT): equivalence of the routed netlist and the RTL"
 	@$(call EQ_JOB,$(PNR_UNIT_DIR)/equivalence.yaml,$(PNR_UNIT),synth/reference.v,$(PNR_RESULTS)/6_final.v,synth/stages,$(call pnr_clocks,$(PNR_UNIT)))
-	@($(call EQ_CMD,$(PNR_UNIT_DIR),equivalence.yaml)) > $(PNR_UNIT_DIR)/equivalence.log 2>&1; \
-	echo $$? > $(PNR_UNIT_DIR)/equivalence.status
+	@status=0; ($(call EQ_CMD,$(PNR_UNIT_DIR),equivalence.yaml)) > $(PNR_UNIT_DIR)/equivalence.log 2>&1 || status=$$?; \
+	echo $$status > $(PNR_UNIT_DIR)/equivalence.status
 	@slack() { awk -v corner=$$1 -v check=$$2 '$$1 == corner && $$2 == check { print $$3 }' \
 		$(PNR_REPORTS)/6_corner_slack.rpt 2>/dev/null; }; \
 	cells=$$($(call SYNTH_CELLS,$(PNR_UNIT_DIR)/synth)); \
@@ -288,7 +320,7 @@ pnr-unit:
 	done; \
 	if [ "$$drc" != 0 ] || [ "$$equivalence" != 0 ]; then verdict=FAILED; fi; \
 	if [ "$$equivalence" = 0 ]; then equivalence=equivalent; else equivalence="not proved (exit $$equivalence)"; fi; \
-	printf '%-11s %7s cells  setup %8s %8s  hold %8s %8s  DRC %4s  %-22s %5s s  %s\n' \
+	printf '%-21s %7s cells  setup %8s %8s  hold %8s %8s  DRC %4s  %-22s %5s s  %s\n' \
 		$(PNR_UNIT) "$$cells" "$${setup_slow:--}" "$${setup_fast:--}" "$${hold_slow:--}" "$${hold_fast:--}" \
 		"$${drc:--}" "$$equivalence" "$$seconds" "$$verdict" | tee $(PNR_UNIT_DIR)/summary.txt; \
 	[ "$$verdict" = PASS ]

@@ -56,8 +56,32 @@ export CORE_UTILIZATION  = 20
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
-# Macro pins are centred between the tracks above them after placement.
+# The load select is a few gates between 207 ports, and the buffers that
+# the flow puts on its ports take twice the area of its logic. Its core is
+# sized at 5%.
+ifeq ($(DESIGN_NAME),kg_load_select)
+export CORE_UTILIZATION  = 5
+endif
+
+# The acquisition glue passes frames and records through on 3,332 port bits,
+# which need a die edge of 320 um at every second track. A core at 3% gives
+# 356 um.
+ifeq ($(DESIGN_NAME),kg_acq_glue)
+export CORE_UTILIZATION  = 3
+endif
+
+# The register-file macros take 50 ps of hold on their inputs. Hold repair
+# before routing left a write address of the inverse transform 1.2 ps short
+# at the fast corner after routing, so the transforms are repaired with a
+# margin.
+ifneq ($(filter kg_acq_fft_forward kg_acq_fft_inverse,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 15
+endif
+
+# Macro pins are centred between the tracks above them after placement,
+# and the layer above their pin columns is blocked after the power grid.
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pins.tcl
+export POST_PDN_TCL         = $(SYN_DIR)/macro_blockage.tcl
 
 # ============================================================================
 # Reports

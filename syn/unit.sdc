@@ -13,11 +13,17 @@
 set core_period 1739
 set adc_period  12219
 
+# A unit of logic alone has no clock port and takes core_clk as a virtual
+# clock.
 set core_port [get_ports -quiet clk]
 if {[llength $core_port] == 0} {
-  set core_port [get_ports core_clk]
+  set core_port [get_ports -quiet core_clk]
 }
-create_clock -name core_clk   -period $core_period $core_port
+if {[llength $core_port] > 0} {
+  create_clock -name core_clk -period $core_period $core_port
+} else {
+  create_clock -name core_clk -period $core_period
+}
 create_clock -name core_ports -period $core_period
 
 set adc_port [get_ports -quiet adc_clk]
