@@ -102,14 +102,19 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # ============================================================================
 
 EQ_BUDGET_S     := 1800
-EQ_BUDGET_GB    := 6
+
+# A unit that sets EQ_LARGE gets the larger memory budget
+EQ_BUDGET_GB     = $(if $(EQ_LARGE),10,6)
 EQ_RESET_CYCLES := 4
 
 # $(call EQ_JOB,job file,top,reference,netlist,hints,clocks)
 # Paths are relative to the folder of the job file. Both resets are held low
 # together at the start, because synthesis folds registers that only the
-# reset makes constant. The reference findings name x values (reads past the
-# end of an array, x constants), so an x of the reference is a don't-care.
+# reset makes constant. The job takes single inputs, so a reset bus of the
+# reference is named bit by bit. A unit with no clock and no reset gets
+# neither key, since an empty reset map is refused. The reference findings
+# name x values (reads past the end of an array, x constants), so an x of
+# the reference is a don't-care.
 EQ_JOB = { \
 	echo "input_paths:"; \
 	echo "  - ['$(3)', '$(3).boxes']"; \
@@ -120,9 +125,14 @@ EQ_JOB = { \
 	echo "mode: replace"; \
 	echo "golden_x: dont_care"; \
 	echo "coarse_cells: true"; \
-	echo "clock: [$(subst $(space),$(comma)$(space),$(foreach clock,$(6),'$(clock)'))]"; \
-	echo "reset: {$(subst @,$(space),$(subst $(space),$(comma)$(space),$(foreach port,$(RESET_PORTS),$(port):@0)))}"; \
-	echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
+	$(if $(6),echo "clock: [$(subst $(space),$(comma)$(space),$(foreach clock,$(6),'$(clock)'))]";) \
+	$(if $(RESET_PORTS),resets=""; for port in $(RESET_PORTS); do \
+		high=$$(sed -n "s/^ *input \[\([0-9]*\):0\] $$port;/\1/p" $(dir $(1))$(3) | head -1); \
+		if [ -n "$$high" ]; then \
+			for bit in $$(seq 0 $$high); do resets="$$resets$(comma) '$$port[$$bit]': 0"; done; \
+		else resets="$$resets$(comma) '$$port': 0"; fi; \
+	done; echo "reset: {$${resets#$(comma) }}";) \
+	$(if $(RESET_PORTS),echo "reset_cycles: $(EQ_RESET_CYCLES)";) \
 	echo "control_rule: off"; \
 	echo "hints: ['$(5)']"; \
 	echo "budget_wall_s: $(EQ_BUDGET_S)"; \
