@@ -108,34 +108,54 @@ that produced it.
 | Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +170 ps (974,434 cells): +20 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +54.2 ps: -95.8 ps against the period less the 150 ps setup margin, on the loop filter's multiplier | `make synth` (same run) |
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (`top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered), on the tree before the last reset and timing changes | `make gates` |
-| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 12 of 13 units pass; `kg_acq` fails (table below) | `make pnr` |
+| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 27 of 27 units pass (table below), ten of them on an earlier tree | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
 
 `make pnr` takes the layout build unit by unit. Each unit is synthesized
 alone against `syn/unit.sdc` and laid out from `syn/config.mk`, and its
 routed netlist is compared with its RTL. The whole build (719,318 cells)
-was too large for one equivalence job. The top level's own logic, the OR
-of the two load starts and the multiplexer of their settings, is not laid
-out or compared on its own, and the rest of `kg_top` is wiring. The last
-run gave the results in the following table, with slack in picoseconds.
-Each unit was taken from the tree as it stood when its run started, which
-was while other changes were being made.
+was too large for one equivalence job. The acquisition engine (309,249
+cells whole) is taken as its sub-units, its clear tree (`kg_clear_tree`,
+26 copies) and `kg_acq_glue`, which holds the rest of its own logic. The
+top's own logic is `kg_load_select`, and the rest of `kg_acq` and `kg_top`
+is wiring. The two transforms are compared with a 10 GB budget
+(`tools/README.rst`). The runs gave the results in the following table,
+with slack in picoseconds. The acquisition parts, `kg_load_select`,
+`kg_ring` and `kg_codemem` were run on this tree's RTL. The other ten
+units were run on an earlier tree, before the retiming of the mitigation,
+loop and scheduler, the splits of the scheduler, command queue and
+registers, the deeper chip queue of the replica and the DMA buffer push,
+and before the macro pin blockage and the constraint changes for units
+without a clock.
 
 | Unit | Cells | Setup, slow | Setup, fast | Hold, slow | Hold, fast | DRC | Routed netlist against the RTL | Result |
 |------|------:|------:|------:|------:|------:|----:|------|------|
 | `kg_ingest` | 15,191 | +379.3 | +774.6 | +58.5 | +21.7 | 0 | equivalent | pass |
 | `kg_dfe` | 14,313 | +385.0 | +920.4 | +52.7 | +23.5 | 0 | equivalent | pass |
 | `kg_mitig` | 59,372 | +60.8 | +410.5 | +44.1 | +17.3 | 0 | equivalent | pass |
-| `kg_ring` | 3,624 | +491.1 | +544.1 | +49.4 | +12.6 | 0 | equivalent | pass |
+| `kg_ring` | 3,624 | +519.6 | +558.4 | +58.2 | +20.8 | 0 | equivalent | pass |
 | `kg_regs` | 32,781 | +627.4 | +831.6 | +37.6 | +7.0 | 0 | equivalent | pass |
 | `kg_dma` | 21,731 | +245.8 | +432.6 | +21.6 | +12.7 | 0 | equivalent | pass |
 | `kg_cmdq` | 26,281 | +491.4 | +833.8 | +58.0 | +11.5 | 0 | equivalent | pass |
 | `kg_sched` | 73,681 | +274.9 | +427.3 | +6.5 | +10.6 | 0 | equivalent | pass |
 | `kg_loop` | 56,695 | +175.9 | +376.0 | +26.5 | +9.4 | 0 | equivalent | pass |
-| `kg_codemem` | 2,459 | +417.8 | +516.3 | +63.6 | +16.0 | 0 | equivalent | pass |
+| `kg_codemem` | 2,459 | +427.6 | +522.1 | +39.3 | +19.0 | 0 | equivalent | pass |
 | `kg_corr` | 119,816 | +52.7 | +314.8 | +29.9 | +18.7 | 0 | equivalent | pass |
-| `kg_acq` | 309,249 | +80.8 after global routing | | | | 2,907 after five passes | not run | fail |
+| `kg_acq_glue` | 1,670 | +461.4 | +577.5 | +56.2 | +47.3 | 0 | equivalent | pass |
+| `kg_clear_tree` (26 copies) | 52 | +1,074.0 | +1,158.8 | +46.1 | +51.3 | 0 | equivalent | pass |
+| `kg_acq_control_path` | 13,145 | +414.7 | +507.4 | +30.0 | +9.9 | 0 | equivalent | pass |
+| `kg_acq_cache` | 3,936 | +184.9 | +412.6 | +40.5 | +14.1 | 0 | equivalent | pass |
+| `kg_acq_doppler` | 1,946 | +738.7 | +1,004.8 | +23.3 | +24.5 | 0 | equivalent | pass |
+| `kg_acq_replica` | 4,110 | +266.1 | +724.2 | +20.9 | +28.2 | 0 | equivalent | pass |
+| `kg_acq_fft_forward` | 135,567 | +433.2 | +780.4 | +43.1 | +12.8 | 0 | equivalent | pass |
+| `kg_acq_spectrum` | 4,387 | +81.0 | +380.0 | +20.6 | +22.2 | 0 | equivalent | pass |
+| `kg_acq_spectrum_build` | 3,380 | +335.5 | +754.1 | +29.9 | +22.5 | 0 | equivalent | pass |
+| `kg_acq_fft_inverse` | 135,737 | +416.2 | +791.8 | +30.1 | +14.6 | 0 | equivalent | pass |
+| `kg_acq_power` | 3,957 | +559.9 | +1,088.9 | +32.2 | +23.7 | 0 | equivalent | pass |
+| `kg_acq_accum` | 5,700 | +469.3 | +544.3 | +48.9 | +13.8 | 0 | equivalent | pass |
+| `kg_acq_peak` | 7,842 | +284.4 | +496.8 | +32.2 | +23.9 | 0 | equivalent | pass |
+| `kg_load_select` | 70 | +455.7 | +582.6 | +148.1 | +112.7 | 0 | equivalent | pass |
 | `kg_time` | 25,832 | +274.5 | +680.1 | +30.1 | +16.1 | 0 | equivalent | pass |
 
 ## Known issues
@@ -173,26 +193,28 @@ was while other changes were being made.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` does not pass on this tree. In its last run 12 of the 13
-  units passed. The acquisition engine (309,249 cells, taken whole at its
-  smallest FFT size of 4,096 points) met setup after global routing
-  (+80.8 ps), but detailed routing still had 2,907 violations after five
-  passes, and the run was ended there. Nearly all of them lie at the pin
-  edges of the 128 x 64 register-file macros, so the pin-centring script
-  (`syn/macro_pins.tcl`) does not clear them in a full run. That unit has
-  no final timing and no equivalence result, and the equivalence job on
-  its synthesized netlist ran out of a 5 GB budget within a minute, so
-  it will have to be taken in parts. The ports of a unit are timed
-  against a virtual clock that follows the unit's own clock tree, but
-  with one latency for both corners, so outputs are padded at the fast
-  corner for the spread between the corners. The register block failed
-  hold by 63.1 ps on a die sized for its pins at every second track, whose
-  tree spread 214 to 389 ps, and passed once its pins took every track on
-  a smaller die. The fast-corner cell library has no A-to-Y arc on some
-  XOR2 and XNOR2 cells, which the timer passes by, so paths through those
-  arcs are not timed at that corner. The top level's own glue, the OR of
-  the two load starts and the multiplexer of their settings, is neither
-  laid out nor compared.
+- `make pnr` has not been run whole on this tree. Ten units (ingest, front
+  end, mitigation, registers, DMA, command queue, scheduler, loop, engine
+  and time) were laid out before this tree's RTL changes to most of them,
+  the macro pin blockage (`syn/macro_blockage.tcl`), the fast-corner hold
+  margin of the transforms and the constraints for units without a clock,
+  and have not been run again. The transforms (135,567 and 135,737 cells)
+  are above the size at which a 6 GB equivalence job answers, and each
+  needs about 8 GB. Detailed routing of the inverse transform still had
+  316 violations at pin edges of three register-file macros in its fourth
+  pass, which the fifth cleared, and their cause was not found. The ports
+  of a unit are timed against a virtual clock that follows the unit's own
+  clock tree, but with one latency for both corners, so outputs are padded
+  at the fast corner for the spread between the corners. The register
+  block failed hold by 63.1 ps on a die sized for its pins at every second
+  track, whose tree spread 214 to 389 ps, and passed once its pins took
+  every track on a smaller die. The fast-corner cell library has no A-to-Y
+  arc on some XOR2 and XNOR2 cells, which the timer passes by, so paths
+  through those arcs are not timed at that corner.
+- A random start state can fire the result FIFO checker of the
+  acquisition's peak unit in the first cycle, because the copies of the
+  group reset start random too (seen at seed 9 of `top_register_map`). No
+  row runs that seed.
 - `make gates` runs the synthesized netlist of the layout build, not the
   routed one, without delays, and only one top-level test
   (`top_register_map`). Its reset check starts both resets together from
