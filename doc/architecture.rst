@@ -878,6 +878,13 @@ code-memory words fetched ahead into a buffer. The transform output goes to
 ``kg_acq_spectrum_build``, which finds the slot exponent from the first
 frame and stores the second.
 
+The engine's own logic between these units (the group resets and clears,
+the port gating, the slot-check count, the path modes and the selection of
+the forward transform's input) is in ``kg_acq_glue``, so that ``kg_acq``
+holds only instances and wiring besides its two clear trees. In the same
+way the top's choice between a firmware load and a snapshot-from-memory
+load is in ``kg_load_select``.
+
 6.4 Transforms
 --------------
 
