@@ -25,10 +25,18 @@ module kg_fifo_checker #(
 
   // Checks pause on the sampled reset, so the edge that ends a reset is not
   // judged on values from inside it. A reset taken from a register copy is
-  // unknown before the first edge, and counts as asserted.
+  // unknown, or random in a two-state run, before the first edge, so the
+  // checks also wait until a reset has been seen.
   logic in_reset;
+  logic reset_seen = 1'b0;
 
-  assign in_reset = rst_n !== 1'b1;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign in_reset = rst_n !== 1'b1 || !reset_seen;
 
   // verilog_format: in_reset
 

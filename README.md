@@ -211,10 +211,6 @@ without a clock.
   every track on a smaller die. The fast-corner cell library has no A-to-Y
   arc on some XOR2 and XNOR2 cells, which the timer passes by, so paths
   through those arcs are not timed at that corner.
-- A random start state can fire the result FIFO checker of the
-  acquisition's peak unit in the first cycle, because the copies of the
-  group reset start random too (seen at seed 9 of `top_register_map`). No
-  row runs that seed.
 - `make gates` runs the synthesized netlist of the layout build, not the
   routed one, without delays, and only one top-level test
   (`top_register_map`). Its reset check starts both resets together from
