@@ -72,9 +72,9 @@ endif
 
 # The register-file macros take 50 ps of hold on their inputs. Hold repair
 # before routing left a write address of the inverse transform 1.2 ps short
-# at the fast corner after routing, so the transforms are repaired with a
-# margin.
-ifneq ($(filter kg_acq_fft_forward kg_acq_fft_inverse,$(DESIGN_NAME)),)
+# at the fast corner after routing, and a path of the scheduler 2.2 ps, so
+# these units are repaired with a margin.
+ifneq ($(filter kg_acq_fft_forward kg_acq_fft_inverse kg_sched,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 15
 endif
 

@@ -9,8 +9,9 @@
 # the macro. The blockage stands 0.1 um beyond the column on both sides and
 # runs the full height of the macro.
 
+source [file join [file dirname [file normalize [info script]]] macro_edges.tcl]
+
 set block     [ord::get_db_block]
-set tech      [ord::get_db_tech]
 set margin    [expr {round(0.1 * [$block getDbUnitsPerMicron])}]
 set clearance [expr {round(0.2 * [$block getDbUnitsPerMicron])}]
 
@@ -34,49 +35,12 @@ proc supply_boxes {block layer} {
 
 set blocked 0
 foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isBlock]} {
+  set column [macro_pin_column $inst]
+  if {$column eq ""} {
     continue
   }
-
-  # Signal pin span
-  set pin_low ""
-  set pin_high ""
-  set pin_layer ""
-  foreach iterm [$inst getITerms] {
-    set mterm [$iterm getMTerm]
-    if {[$mterm getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach mpin [$mterm getMPins] {
-      foreach shape [$mpin getGeometry] {
-        set pin_layer [$shape getTechLayer]
-      }
-    }
-    set rect [$iterm getBBox]
-    if {$pin_low eq "" || [$rect xMin] < $pin_low} {
-      set pin_low [$rect xMin]
-    }
-    if {$pin_high eq "" || [$rect xMax] > $pin_high} {
-      set pin_high [$rect xMax]
-    }
-  }
-  if {$pin_layer eq "" || [$pin_layer getDirection] ne "HORIZONTAL"} {
-    continue
-  }
-
-  # Pins on one vertical edge only
+  lassign $column pin_low pin_high above
   set box [$inst getBBox]
-  if {$pin_high - $pin_low > [$master getWidth] / 4} {
-    continue
-  }
-  if {$pin_low != [$box xMin] && $pin_high != [$box xMax]} {
-    continue
-  }
-  set above [$tech findRoutingLayer [expr {[$pin_layer getRoutingLevel] + 1}]]
-  if {$above eq "NULL" || $above eq ""} {
-    continue
-  }
 
   if {![info exists supplies($above)]} {
     set supplies($above) [supply_boxes $block $above]

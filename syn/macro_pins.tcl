@@ -8,8 +8,9 @@
 # therefore moved sideways, by at most half a track pitch, so that its pins
 # lie midway between two tracks and are reached on their own layer.
 
+source [file join [file dirname [file normalize [info script]]] macro_edges.tcl]
+
 set block [ord::get_db_block]
-set tech  [ord::get_db_tech]
 set core  [$block getCoreArea]
 
 # Track grid of a layer as origin and pitch
@@ -20,49 +21,12 @@ proc macro_track_grid {block layer} {
 
 set moved 0
 foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isBlock]} {
+  set column [macro_pin_column $inst]
+  if {$column eq ""} {
     continue
   }
-
-  # Signal pin span
-  set pin_low ""
-  set pin_high ""
-  set pin_layer ""
-  foreach iterm [$inst getITerms] {
-    set mterm [$iterm getMTerm]
-    if {[$mterm getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach mpin [$mterm getMPins] {
-      foreach shape [$mpin getGeometry] {
-        set pin_layer [$shape getTechLayer]
-      }
-    }
-    set rect [$iterm getBBox]
-    if {$pin_low eq "" || [$rect xMin] < $pin_low} {
-      set pin_low [$rect xMin]
-    }
-    if {$pin_high eq "" || [$rect xMax] > $pin_high} {
-      set pin_high [$rect xMax]
-    }
-  }
-  if {$pin_layer eq "" || [$pin_layer getDirection] ne "HORIZONTAL"} {
-    continue
-  }
-
-  # Pins on one vertical edge only
+  lassign $column pin_low pin_high above
   set box [$inst getBBox]
-  if {$pin_high - $pin_low > [$master getWidth] / 4} {
-    continue
-  }
-  if {$pin_low != [$box xMin] && $pin_high != [$box xMax]} {
-    continue
-  }
-  set above [$tech findRoutingLayer [expr {[$pin_layer getRoutingLevel] + 1}]]
-  if {$above eq "NULL" || $above eq ""} {
-    continue
-  }
   lassign [macro_track_grid $block $above] origin pitch
 
   # Shift that puts the pin centre midway between tracks
