@@ -89,11 +89,11 @@ that produced it.
 
 | Figure | Requirement | Measured | Target that measured it |
 |--------|-------------|----------|-------------------------|
-| Prompt against double-precision correlation | within 0.1 dB | 0.0387 dB worst over 16 epochs | `make test` (`top_channel_prompt_accuracy`) |
+| Prompt against double-precision correlation | within 0.1 dB | 0.0349 dB worst over 17 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Occupancy and overrun, 128 L5/E5a channels over 5 ms, no acquisition job | at most 80%, no overrun | 58.6% on each engine, no overrun | `make test` (`top_occupancy`) |
-| The same with every channel in tracking mode | at most 80%, no overrun | 58.6% on each engine, no overrun | `make test` (`top_loop_occupancy`) |
-| The same with back-to-back captures and searches on the L5/E5a ring | at most 80%, no overrun | 59.3% and 58.6%, no overrun | `make test` (`top_acq_occupancy`) |
-| 41-bin, 16,384-point, four-block search, counted by `ACQ_CYCLES` | at least 1.8 samples a cycle | 1.952 (1,376,551 cycles) | `make test` (`top_acq_throughput`, also `acq_engine_throughput`) |
+| The same with every channel in tracking mode | at most 80%, no overrun | 58.7% on each engine, no overrun | `make test` (`top_loop_occupancy`) |
+| The same with back-to-back captures and searches on the L5/E5a ring | at most 80%, no overrun | 59.3% and 58.7%, no overrun | `make test` (`top_acq_occupancy`) |
+| 41-bin, 16,384-point, four-block search, counted by `ACQ_CYCLES` | at least 1.8 samples a cycle | 1.952 (1,376,566 cycles) | `make test` (`top_acq_throughput`, also `acq_engine_throughput`) |
 | Detection at 42 dB-Hz, 1 ms coherent, four noncoherent, 200 seeded cases on the bit-exact model (N = 4,096, four samples a chip, 21 bins of 500 Hz) | at least 95% within one sample and one bin | 200 of 200 | `make test` (`acq_model_detection`) |
 | Acquisition records of searches from synthesized satellites against the model | bit-exact | bit-exact on 12 searches (L1, G1 with the mixer, 4,096-point build) | `make test` (`top_acq_search_l1`, `top_acq_search_g1`, `top_acq_search_l1_fft4096`) |
 | Transforms against NumPy's FFT and the model | within the bounds of `doc/interface.rst` 10.3, and bit-exact | worst 0.275 of the RMS bound; bit-exact on 140 frames | `make test` (`acq_fft_*`, `acq_model_fft_exact*`) |
@@ -108,7 +108,7 @@ that produced it.
 | Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +170 ps (974,434 cells): +20 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +54.2 ps: -95.8 ps against the period less the 150 ps setup margin, on the loop filter's multiplier | `make synth` (same run) |
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (768,433 cells; `top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered) | `make gates` |
-| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 27 of 27 units pass (table below), ten of them on an earlier tree | `make pnr` |
+| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 27 of 27 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
 
@@ -121,27 +121,27 @@ cells whole) is taken as its sub-units, its clear tree (`kg_clear_tree`,
 top's own logic is `kg_load_select`, and the rest of `kg_acq` and `kg_top`
 is wiring. The two transforms are compared with a 10 GB budget
 (`tools/README.rst`). The runs gave the results in the following table,
-with slack in picoseconds. The acquisition parts, `kg_load_select`,
-`kg_ring` and `kg_codemem` were run on this tree's RTL. The other ten
-units were run on an earlier tree, before the retiming of the mitigation,
-loop and scheduler, the splits of the scheduler, command queue and
-registers, the deeper chip queue of the replica and the DMA buffer push,
-and before the macro pin blockage and the constraint changes for units
-without a clock.
+with slack in picoseconds. Every unit was run on this tree's RTL. The
+acquisition parts other than `kg_acq_control_path` and the glue, and
+`kg_load_select`, `kg_ring` and `kg_codemem`, were laid out before the
+pin search of the two macro hooks was shared between them, which was
+checked to give the same result on `kg_acq_cache`. The scheduler is
+repaired for hold with a margin of 15 ps, after a run without it missed
+hold by 2.2 ps at the fast corner.
 
 | Unit | Cells | Setup, slow | Setup, fast | Hold, slow | Hold, fast | DRC | Routed netlist against the RTL | Result |
 |------|------:|------:|------:|------:|------:|----:|------|------|
 | `kg_ingest` | 15,191 | +379.3 | +774.6 | +58.5 | +21.7 | 0 | equivalent | pass |
 | `kg_dfe` | 14,313 | +385.0 | +920.4 | +52.7 | +23.5 | 0 | equivalent | pass |
-| `kg_mitig` | 59,372 | +60.8 | +410.5 | +44.1 | +17.3 | 0 | equivalent | pass |
+| `kg_mitig` | 59,835 | +272.8 | +468.7 | +27.0 | +16.1 | 0 | equivalent | pass |
 | `kg_ring` | 3,624 | +519.6 | +558.4 | +58.2 | +20.8 | 0 | equivalent | pass |
-| `kg_regs` | 32,781 | +627.4 | +831.6 | +37.6 | +7.0 | 0 | equivalent | pass |
-| `kg_dma` | 21,731 | +245.8 | +432.6 | +21.6 | +12.7 | 0 | equivalent | pass |
-| `kg_cmdq` | 26,281 | +491.4 | +833.8 | +58.0 | +11.5 | 0 | equivalent | pass |
-| `kg_sched` | 73,681 | +274.9 | +427.3 | +6.5 | +10.6 | 0 | equivalent | pass |
-| `kg_loop` | 56,695 | +175.9 | +376.0 | +26.5 | +9.4 | 0 | equivalent | pass |
+| `kg_regs` | 32,781 | +558.6 | +788.6 | +36.8 | +4.6 | 0 | equivalent | pass |
+| `kg_dma` | 21,786 | +264.2 | +441.4 | +20.3 | +10.5 | 0 | equivalent | pass |
+| `kg_cmdq` | 26,527 | +402.7 | +801.1 | +56.5 | +13.3 | 0 | equivalent | pass |
+| `kg_sched` | 73,882 | +64.9 | +320.4 | +28.1 | +4.1 | 0 | equivalent | pass |
+| `kg_loop` | 57,101 | +195.4 | +385.4 | +40.6 | +15.0 | 0 | equivalent | pass |
 | `kg_codemem` | 2,459 | +427.6 | +522.1 | +39.3 | +19.0 | 0 | equivalent | pass |
-| `kg_corr` | 119,816 | +52.7 | +314.8 | +29.9 | +18.7 | 0 | equivalent | pass |
+| `kg_corr` | 123,095 | +63.7 | +325.7 | +31.2 | +19.6 | 0 | equivalent | pass |
 | `kg_acq_glue` | 1,670 | +461.4 | +577.5 | +56.2 | +47.3 | 0 | equivalent | pass |
 | `kg_clear_tree` (26 copies) | 52 | +1,074.0 | +1,158.8 | +46.1 | +51.3 | 0 | equivalent | pass |
 | `kg_acq_control_path` | 13,145 | +414.7 | +507.4 | +30.0 | +9.9 | 0 | equivalent | pass |
@@ -193,13 +193,8 @@ without a clock.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` has not been run whole on this tree. Ten units (ingest, front
-  end, mitigation, registers, DMA, command queue, scheduler, loop, engine
-  and time) were laid out before this tree's RTL changes to most of them,
-  the macro pin blockage (`syn/macro_blockage.tcl`), the fast-corner hold
-  margin of the transforms and the constraints for units without a clock,
-  and have not been run again. The transforms (135,567 and 135,737 cells)
-  are above the size at which a 6 GB equivalence job answers, and each
+- `make pnr` was run unit by unit on this tree, not in one call. The
+  transforms (135,567 and 135,737 cells) are above the size at which a 6 GB equivalence job answers, and each
   needs about 8 GB. Detailed routing of the inverse transform still had
   316 violations at pin edges of three register-file macros in its fourth
   pass, which the fifth cleared, and their cause was not found. The ports
