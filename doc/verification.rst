@@ -736,12 +736,12 @@ far above what a quiet machine gives, and processor time is the measure.
      - About 18 minutes, the loop engine's cover task, beside which every
        other task fits
 
-The estimate comes to some 44 minutes, past the half hour that CI aims at.
-The proofs set it. Their tasks now run side by side, but the loop engine's
-cover task alone takes longer than the rest of the target, and it waits
-until coverage has ended. Started beside coverage, it would bring the run
-to some 37 minutes. The half hour needs the loop engine's cover task cut,
-for example into one task per cover statement, or a shorter ``test``.
+A whole ``make ci`` on a clean clone with an empty home folder, on eight
+cores that also carried two layout runs, took 1,709 s (28.5 minutes). In
+it the 307 test rows passed, coverage built its 32 models in 299 s of
+wall-clock time and ran its 182 rows in 214 s, the 31 mutants ran, and the
+22 proof tasks took 1,159 s on two jobs beside the other targets, so the
+proofs end within the run and the half hour is only just met.
 
 1.10 Gate-level runs
 --------------------
@@ -1884,8 +1884,8 @@ The following is not covered by any test today.
 * ``make coverage`` runs only the top-level rows that ``COVERAGE_TOP_ROWS``
   names and no unit rows of further parameter sets (section 3.1), so code
   that only other parameter sets elaborate is not counted.
-* CI with coverage and the proofs is estimated at 44 minutes on eight
-  cores (section 1.9), past the half hour it aims at.
+* CI with coverage and the proofs took 28.5 minutes on eight cores
+  (section 1.9), close to the half hour it aims at.
 * The loop engine proof is bounded at depth 112, which takes two records
   through the engine.
 * The corner-case counts printed by ``tb_corr`` and ``tb_sched`` are not
