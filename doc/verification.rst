@@ -1530,15 +1530,13 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
 
-The run built 30 models in 1,083 s of wall-clock time (1,128 s of
-processor time, some models being current from an earlier run) and ran 171
-rows in 604 s (1,064 s of processor time), and none failed. Every unit was
-at or above 90%, with 98.1% of lines and 97.4% of branches overall. It hit
-49 of the 54 cover points of section 3.2. Four were unmet as that section
-then listed, and ``c_abort_search`` was missed, so the run failed. The point
-was then listed as unmet with its reason, and the run was not repeated. The
-points of the common unit that are excluded are the bodies of the RAM
-wrappers' elaboration-time functions.
+The run of ``make coverage`` inside ``make ci`` on this tree built 32
+models in 299 s of wall-clock time (1,421 s of processor time) and ran 182
+rows in 214 s (731 s of processor time), and none failed. Every unit was
+at or above 90%, with 98.3% of lines and 97.7% of branches overall, and it
+hit all 54 cover points of section 3.2. The points of the common unit that
+are excluded are the bodies of the RAM wrappers' elaboration-time
+functions.
 
 An earlier run of the unit rows alone, on an earlier tree, failed on
 ``regs_random_state_smallest``. Under Verilator the row draws its own
