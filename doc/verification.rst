@@ -1808,10 +1808,8 @@ and its reason is given in the second table.
      - ``kg_tic_cover``
      - exists
 
-Every cover point of the table was hit by a row of ``make coverage`` or, for
-``c_abort_search``, by a counter probe in the simulator on ``acq_abort_stream``
-and ``acq_abort_sweep`` (51 and 132 path clears, every one a hit), pending the
-next full ``make coverage`` run.
+Every cover point of the table was hit in the ``make coverage`` run of
+section 3.1.
 
 4 Targets
 =========

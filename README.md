@@ -160,12 +160,8 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
-- Every cover point of the test plan is written. `c_slot_overwritten`,
-  `cg_slew`, `cg_tic` and `cg_reset_phase` were hit in `make coverage` runs
-  limited to the rows that reach them (`corr_overwrite_l8`,
-  `corr_tic_edges_l8`, `top_resets` and others), and `c_abort_search` by a
-  counter probe in the simulator on `acq_abort_stream` and
-  `acq_abort_sweep`. Several points were redefined where the design makes the
+- Every cover point of the test plan is hit by `make coverage`. Several
+  points were redefined where the design makes the
   planned event impossible (ingest `c_min_spacing`, `c_read_behind_load`,
   `cg_acq_job` with 63 bins, and `c_abort_search`, whose first form was a
   clear with a frame cut short, which section 10.7 forbids). The
