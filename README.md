@@ -326,7 +326,10 @@ hold by 2.2 ps at the fast corner.
   connects `kg_acq_control_path` as `kg_acq.sv` does. The scheduler
   testbench's stage-merge reference is written per field from the
   precedence of the interface specification and no longer repeats the merge
-  RTL. The report does not read `.svh` files.
+  RTL. The report does not read `.svh` files. The first-cycle testbench
+  `tb_acq_first_cycle.sv` repeats the memory and load stand-ins of
+  `tb_acq_engine.sv` with small differences, and the modules split out of
+  the scheduler repeat parts of each other's port lists.
 - An ABORT is seen by the acquisition checker's cover point without the
   abort signal itself, so `c_abort_search` cannot tell an abort in the
   stream from one after the stream's natural end. The six-cycle frame
