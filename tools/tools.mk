@@ -75,10 +75,11 @@ SYNTH_CMD = SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' SYNTH_PARAMS='$(3)' \
 # layout buffering, the other line that of the netlist as written.
 SYNTH_SLACK = grep -E 'worst slack|FLOW-040' $(1)/synth.log
 
-# Cell count of a synthesis log, and a test for constraint lines that
-# synthesis could not apply (SDC-002)
+# Cell count of a synthesis log, a test for constraint lines that synthesis
+# could not apply (SDC-002), and those lines
 SYNTH_CELLS       = sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' $(1)/synth.log
 SYNTH_SDC_REFUSED = grep -q 'SDC-002' $(1)/synth.log
+SYNTH_SDC_LINES   = grep 'SDC-002' $(1)/synth.log
 
 # ============================================================================
 # Place and route
