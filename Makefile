@@ -164,6 +164,8 @@ synth:
 	@echo "synthesis of $(TOP) build default into $(SYNTH_DIR)"
 	@$(call SYNTH_CMD,$(TOP),$(TOP_LIST),$(call build_params,default),$(SYNTH_DIR),$(CONSTRAINTS)) \
 		|| { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
+	@if $(call SYNTH_SDC_REFUSED,$(SYNTH_DIR)); then \
+		$(call SYNTH_SDC_LINES,$(SYNTH_DIR)); echo "synth: constraint lines not applied"; exit 1; fi
 	@$(call SYNTH_SLACK,$(SYNTH_DIR))
 
 # One unit alone, for example
@@ -185,8 +187,8 @@ synth-unit:
 	@echo "synthesis of $(UNIT) alone into $(UNIT_SYNTH_DIR)"
 	@$(call SYNTH_CMD,$(UNIT),$(UNIT_SYNTH_DIR)/unit.f,$(UNIT_PARAMS),$(UNIT_SYNTH_DIR),$(UNIT_SDC)) \
 		|| { tail -40 $(UNIT_SYNTH_DIR)/synth.log; exit 1; }
-	@if grep -q 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; then \
-		grep 'SDC-002' $(UNIT_SYNTH_DIR)/synth.log; echo "synth-unit: constraint lines not applied"; exit 1; fi
+	@if $(call SYNTH_SDC_REFUSED,$(UNIT_SYNTH_DIR)); then \
+		$(call SYNTH_SDC_LINES,$(UNIT_SYNTH_DIR)); echo "synth-unit: constraint lines not applied"; exit 1; fi
 	@$(call SYNTH_SLACK,$(UNIT_SYNTH_DIR))
 
 # NumPy cross-checks of the C reference model (outside CI)
@@ -355,6 +357,8 @@ gates:
 	$(call SYNTH_CMD,$(TOP),$(TOP_LIST),$(GATES_PARAMS),$(GATES_DIR)/synth,$(CONSTRAINTS)) \
 		|| { tail -40 $(GATES_DIR)/synth/synth.log; echo "gates: FAILED in synthesis"; exit 1; }; \
 	echo "synthesis took $$((SECONDS - start)) s"
+	@if $(call SYNTH_SDC_REFUSED,$(GATES_DIR)/synth); then \
+		$(call SYNTH_SDC_LINES,$(GATES_DIR)/synth); echo "gates: FAILED, constraint lines not applied"; exit 1; fi
 	@$(call SYNTH_SLACK,$(GATES_DIR)/synth)
 	@$(MAKE) --no-print-directory gates-sim
 

@@ -42,6 +42,18 @@ set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks core_clk]
 set_false_path -hold -from [get_clocks core_clk] -to [get_clocks adc_clk]
 
 # ============================================================================
+# Port drive and load
+# ============================================================================
+
+# Every input is driven by a buffer of the SoC, and every output carries the
+# input of a few cells and the wire to them. Capacitance is in fF.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load   4.0
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# ============================================================================
 # Core domain ports
 # ============================================================================
 

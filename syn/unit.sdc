@@ -82,6 +82,14 @@ foreach port [all_outputs] {
   }
 }
 
+# A neighbour's buffer drives every input, and every output carries the
+# input of a few cells and the wire to them.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load   4.0
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
 set_input_delay  -clock core_ports -max 520 $core_inputs
 set_input_delay  -clock core_ports -min 40  $core_inputs
 set_output_delay -clock core_ports -max 520 $core_outputs
