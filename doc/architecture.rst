@@ -522,12 +522,13 @@ record.
 A slew is applied at an epoch boundary, where the chip index is zero. For an
 epoch of ``M`` primary periods of ``L`` chips and a slew of ``s`` whole chips,
 with ``s = q * L + r`` and ``0 <= r < L``, the chip index becomes ``r`` and
-each secondary index moves by ``q`` modulo its length. The epoch that starts
-there has ``M * L - (s mod (M * L))`` chips left. If that is below the
-sub-band's minimum epoch length, the epoch is lengthened by ``M * L``. Epoch
-boundaries stay on the data-bit grid after forward and backward
-slews, and no slewed epoch is shorter than 1,024 samples. The handling of the
-1/256-chip part of a slew is given in the interface specification.
+each secondary index moves by the number of primary wraps crossed (``q`` at a
+boundary) modulo its length. The epoch that starts there has
+``M * L - (s mod (M * L))`` chips left. If that is below the sub-band's
+minimum epoch length, the epoch is lengthened by ``M * L``. Epoch boundaries
+stay on the data-bit grid after forward and backward slews, and no slewed
+epoch is shorter than 1,024 samples. The handling of the 1/256-chip part of a
+slew is given in the interface specification.
 
 Because the chip index is zero at the boundary, the LFSR state after a slew
 depends only on ``r``. When a slew is staged, a positioner in the scheduler
@@ -1092,9 +1093,10 @@ outputs are level signals for rings, acquisition, time and errors.
 
 A core reset drops all channels and jobs, empties the command queue and
 returns the ring pointers to zero. No port accepts a transfer while the logic
-behind it is in reset. After the reset the core side keeps ingest closed and
-runs the restart handshake of section 9.2 with the ADC side. A restart also
-runs when firmware re-enables the sample path.
+behind it is in reset. After the reset the core side keeps ingest closed, and
+it runs the restart handshake of section 9.2 with the ADC side once firmware
+sets ``SAMPLE_CTRL.ENABLE``. A restart takes place only while ``ENABLE`` is
+set, and a write of ``ENABLE`` = 1 while it is set causes no restart.
 
 In the acquisition engine every group of registers except the job
 sequencer takes the core reset one cycle late from a register of its own

@@ -279,7 +279,8 @@ the effects in the following table.
    * - ``adc_rst_n`` asserted
      - The receiver count returns to zero, the ADC inputs are ignored, the AGC
        gain words go to zero and ``pps_out`` and ``pps_qerr_valid`` go low.
-       The core side sees a timebase restart (section 3.3).
+       While ``SAMPLE_CTRL.ENABLE`` is set, the core side sees a timebase
+       restart (section 3.3).
    * - ``adc_rst_n`` released
      - The receiver count starts at zero with the first sample after release,
        and the restart handshake runs again.
@@ -314,13 +315,15 @@ stops the count, so the samples of one timebase are always contiguous.
 --------------------
 
 A timebase restart happens after either reset is released and whenever
-``SAMPLE_CTRL.ENABLE`` is set. In the restart, the core side holds its
-request low until the ADC side has acknowledged it, clears the sample
-FIFO, then raises the request. The ADC side answers with the count of the
-first sample it forwards. This sample (count ``C0``, the restart count) is
-the first sample of the new timebase, and every later sample has the next
-count. A reset of any length, even shorter than one ADC period, causes a
-restart.
+``SAMPLE_CTRL.ENABLE`` is set. A restart takes place only while ``ENABLE`` is
+set. After a reset released while ``ENABLE`` is clear, it follows when
+``ENABLE`` is set. A write of ``ENABLE`` = 1 while it is set causes no
+restart. In the restart, the core side holds its request low until the ADC
+side has acknowledged it, clears the sample FIFO, then raises the request. The
+ADC side answers with the count of the first sample it forwards. This sample
+(count ``C0``, the restart count) is the first sample of the new timebase, and
+every later sample has the next count. A reset of any length, even shorter
+than one ADC period, causes a restart.
 
 At a restart the core side:
 
@@ -330,6 +333,11 @@ At a restart the core side:
 * clears the front-end filter and mitigation state,
 * writes a timebase record to the measurement ring (section 7.6),
 * sets ``INT_STATUS.TIMEBASE``.
+
+A channel whose START has been pushed but not yet applied is stopped as
+well. Its START comes back APPLIED before the channel-stop record or STOPPED
+after it, which is not specified, and the channel-stop record names ``e0``
+and ``n0``.
 
 ``SAMPLE_STATUS.RESTART_COUNT`` then holds ``C0``. While
 ``SAMPLE_CTRL.ENABLE`` is clear, samples are discarded and the timebase is
@@ -349,15 +357,19 @@ continues from where it stopped and no restart takes place. Channels keep
 running and simply wait for samples.
 
 Each of the three converters (L1 I, L1 Q, L5) has a histogram of its 16 codes
-over a window of ``2^HIST_LOG2`` samples (``HIST_LOG2`` from 10 to 24,
-values outside are clamped). Windows start at receiver counts that are
-multiples of the window length, and a window that began before the restart
-count is not reported. Within 8 core cycles of the last sample of a window, the 48 bin counts are
-copied to the ``HIST`` registers, ``HIST_SEQUENCE`` increments and
+over a window of ``2^HIST_LOG2`` samples (``HIST_LOG2`` from 10 to 24, values
+outside are clamped). Windows start at receiver counts that are multiples of
+the window length, and a window that began before the restart count is not
+reported. Within 8 core cycles of the last sample of a window, the 48 bin
+counts are copied to the ``HIST`` registers, ``HIST_SEQUENCE`` increments and
 ``INT_STATUS.HISTOGRAM`` is raised. A change of ``HIST_LOG2`` while the
-timebase is open drops the window in progress. A read of the histogram registers during
-an update can return bins of two windows; firmware compares ``HIST_SEQUENCE``
-before and after.
+timebase is open drops the window in progress. After a change of
+``HIST_LOG2``, the first window reported is the first that begins after the
+change. A read of the histogram registers during an update can return bins of
+two windows; firmware compares ``HIST_SEQUENCE`` before and after.
+
+Times in this section count from a sample's arrival in the core, at most 12
+core cycles after its ADC clock edge.
 
 3.5 Automatic gain control
 --------------------------
@@ -782,11 +794,12 @@ window). Reserved bits read as zero and must be written as zero.
      -
 
 Tap offsets are signed 16-bit values in units of 1/256 chip, from -2,048 to
-+2,048 (8 chips either way). A START or TAP_OFFSETS command with an offset
-outside that range is refused with BAD_FIELD. The channel
-status words in the following table are read-only and can be read at any
-time. A read of an active channel returns values from some moment between
-the request and the response.
++2,048 (8 chips either way). A TAP_OFFSETS payload with an offset outside that
+range fails its entry check with BAD_FIELD (section 5.2). A START whose
+``CH_TAPS_EARLY`` or ``CH_TAPS_LATE`` holds such an offset is refused by the
+configuration checks. The channel status words in the following table are
+read-only and can be read at any time. A read of an active channel returns
+values from some moment between the request and the response.
 
 .. list-table::
    :header-rows: 1
@@ -809,11 +822,11 @@ the request and the response.
      - ``CH_CARRIER_RATE``
      - Carrier rate in use
 
-A START is refused with the status BAD_FIELD when ``LENGTH`` or
-``PERIODS`` is zero, ``BAND`` is 3, ``MODULATION`` is 3, a secondary
-length is zero or above 128, the start chip, period or secondary index is
-not below its length, or the start code rate is above the sub-band's
-largest code rate. The largest code rate is 0.5 chip per sample
+A START is refused with the status BAD_FIELD when ``LENGTH`` or ``PERIODS`` is
+zero, ``BAND`` is 3, ``MODULATION`` is 3, a secondary length is zero or above
+128, the start chip, period or secondary index is not below its length, a tap
+offset is outside -2,048 to +2,048, or the start code rate is above the
+sub-band's largest code rate. The largest code rate is 0.5 chip per sample
 (2^31) on L1/E1 and L5/E5a and 0.25 chip per sample (2^30) on G1. An epoch
 (``M * L`` chips) must be at least the sub-band's minimum epoch length (512
 chips on L1/E1 and L5/E5a, 256 chips on G1), or the START is refused with
@@ -861,7 +874,9 @@ position advances by the code rate ``R / 2^32`` chips. When the fraction
 carries, ``j`` increments. When ``j`` reaches ``L``, it returns to 0, ``k``
 increments modulo ``Ls`` (for each component with its own length) and ``m``
 increments. When ``m`` reaches ``M``, it returns to 0 and ``e``
-increments: that sample is the first sample of the next epoch.
+increments: that sample is the first sample of the next epoch. Epoch
+numbers are taken modulo 2^32, and two epochs are compared by the sign of
+their 32-bit difference.
 
 Every sample belongs to the epoch of its own code phase. The dump of an epoch
 sums exactly the samples of that epoch. An epoch ends on any sample, so it
@@ -972,7 +987,8 @@ epoch, where ``m = 0``, ``j = 0`` and ``f`` is below the code rate. Let
 
 * the chip index becomes ``r`` and the period ``m`` becomes
   ``(s mod M L) div L``,
-* each secondary index moves by ``q`` modulo its own length,
+* each secondary index moves by the number of primary wraps crossed,
+  ``floor((m L + j + s) / L) - m``, modulo its length,
 * the fraction becomes ``f + s_f 2^24``, and if that carries, the fraction is
   reduced modulo 2^32 and the code advances one chip in the usual way
   (section 4.4).
@@ -1002,8 +1018,10 @@ slew, on the data-bit grid, and later epochs stay there. Here ``mod`` and
 
 A STOP names epoch ``e``. The channel correlates up to the last sample of
 epoch ``e - 1``. The dump of ``e - 1`` carries the FINAL flag and is followed
-by the channel-stop record (reason COMMAND). If ``e`` is the start epoch, the
-channel stops at its start sample without dumps.
+by the channel-stop record (reason COMMAND). The STOP's APPLIED status record
+precedes the channel-stop record. Other commands that name the STOP's epoch
+come back APPLIED. If ``e`` is the start epoch, the channel stops at its start
+sample without dumps.
 
 When a channel stops for any reason, each command still queued for it is
 retired with the status STOPPED, in queue order, after its channel-stop
@@ -1013,13 +1031,16 @@ check.
 4.11 Overrun
 ------------
 
-A channel is stopped with the reason OVERRUN when its next block is older
-than the ring's intact window when it is dispatched, or when the block it was
-correlating was overwritten while it was read. The epoch in progress is not
-dumped. The channel-stop record names the epoch in progress, the per-channel
-overrun count in ``CH_STATE`` and the global ``OVERRUN_COUNT`` increment. No
-other channel is affected. The dumps a channel wrote before its overrun are
-complete and correct.
+A channel is stopped with the reason OVERRUN when its next block is older than
+the ring's intact window when it is dispatched, or when the block it was
+correlating was overwritten while it was read. An overrun is found when the
+channel is next dispatched or when its engine ends the read of the block. A
+channel held behind a held ring therefore stays active during the hold and is
+stopped when it ends. The epoch in progress is not dumped. The channel-stop
+record names the epoch in progress, the per-channel overrun count in
+``CH_STATE`` and the global ``OVERRUN_COUNT`` increment. No other channel is
+affected. The dumps a channel wrote before its overrun are complete and
+correct.
 
 4.12 Ordering
 -------------
@@ -1169,8 +1190,10 @@ following table.
    * - CONFIG
      - 2
      - A START refused by the configuration checks of section 4.2, with the
-       code of BAD_FIELD. The status record is followed by a channel-stop
-       record with the reason CONFIG, epoch ``e0`` and next sample ``n0``.
+       code of BAD_FIELD. The records are written in this order: the
+       channel-stop record (reason CONFIG, epoch ``e0``, next sample
+       ``n0``), the START's status record, and the STOPPED records of the
+       commands queued behind the START, in queue order.
 
 Let ``c`` be the epoch of the newest sample the channel had correlated when
 the push completed (its write response), or ``e0 - 1`` before its first
@@ -1685,12 +1708,12 @@ wraps and is never split.
      - Snapshot sample data
 
 Each ring has a 40-bit base address aligned to its size, a size of
-``2^RING_SIZE_LOG2`` bytes (from the record size up to 2^24), a write
-pointer that the block advances and a read pointer that firmware writes.
-Pointers are byte offsets into the ring, from 0 to size minus one. The ring
-is empty when the two are equal and full when the write pointer plus one
-record equals the read pointer modulo the size, so one record slot is never
-used.
+``2^RING_SIZE_LOG2`` bytes (at least two records, because one slot is never
+used, and at most 2^24), a write pointer that the block advances and a read
+pointer that firmware writes. Pointers are byte offsets into the ring, from 0
+to size minus one. The ring is empty when the two are equal and full when the
+write pointer plus one record equals the read pointer modulo the size, so one
+record slot is never used.
 
 A record is written with one INCR burst of 16-byte beats (four beats, or
 sixteen for a snapshot record). The write pointer advances past a record only when every write up to
@@ -1750,7 +1773,8 @@ are 16 bytes, little-endian, and beat 0 holds bits [127:0].
    * - [3:0]
      - Kind (section 7.4 onwards)
    * - [5:4]
-     - Sub-band where it applies, else 0
+     - Sub-band where it applies (section 7.5 for a command status record),
+       else 0
    * - [12:6]
      - Channel where it applies, else 0
    * - [15:13]
@@ -1767,11 +1791,13 @@ are 16 bytes, little-endian, and beat 0 holds bits [127:0].
    * - Bits
      - Field
    * - [23:16]
-     - Flags: [0] FIRST, [1] SLEW, [2] RATE (a rate changed at the start of
-       the epoch), [3] reserved (the rings keep no blanking mark, so
-       blanking is seen in ``MIT_WINDOW`` only),
+     - Flags: [0] FIRST, [1] SLEW, [2] RATE, [3] reserved (the rings keep
+       no blanking mark, so blanking is seen in ``MIT_WINDOW`` only),
        [4] LOOP (the loop set a rate of this epoch), [5] PHASE_LOCK,
-       [6] FINAL, [7] reserved
+       [6] FINAL, [7] reserved. RATE is set when a CODE_RATE or
+       CARRIER_RATE command or a loop update gave a rate at the first sample
+       of the epoch, whether or not the value changed. The start rates of a
+       START do not set it.
    * - [31:24]
      - Reserved, 0
    * - [63:32]
@@ -1824,7 +1850,10 @@ run.
      - Low and high payload words
      - Index of the channel's next uncorrelated sample
 
-Other bits are zero.
+Other bits are zero. The sub-band of a command status record is the one set
+by the channel's latest START since the core reset that was applied or
+refused by the configuration checks, or 0 before any. A BAD_CHANNEL record
+has channel 0 and sub-band 0.
 
 7.6 Measurement records (kinds 4 to 7 and 11)
 ---------------------------------------------
@@ -2060,7 +2089,8 @@ The global and sample-path registers are listed in the following table.
      - ``HIST_CTRL``
      - RW
      - 16
-     - [4:0] ``HIST_LOG2``
+     - [4:0] ``HIST_LOG2``, reads back as written, and a value outside 10
+       to 24 is used clamped
    * - 0x0124
      - ``HIST_SEQUENCE``
      - RO
@@ -2521,9 +2551,9 @@ Ring ``r`` has the registers in the following table at ``0x0900 + 0x40 r``.
      - 0
      - [23:0] cycles, 0 for none
 
-Base and size are written while the ring is disabled. The
-transfer registers for code-memory and snapshot loads are listed in the
-following table.
+Base and size are written while the ring is disabled. A write of ``RING_SIZE``
+takes the write pointer modulo the new size. The transfer registers for
+code-memory and snapshot loads are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -3363,9 +3393,11 @@ is then ready for the next job.
        stream, so an ``ABORT`` or restart that reaches the engine in those
        six cycles lets that frame through whole and stops the stream at its
        end. The search path is never cleared in the middle of a frame.
-       Bin records written before the abort are those of whole bins, and no
-       bin record is written after it. The summary's Doppler index, code
-       phase, peak, second peak, noise floor and exponent are zero.
+       No bin result is formed after the abort. Bin records waiting for
+       ring space at the abort may be written or dropped, and those written
+       are whole bins, the first ones, in bin order. The summary's Doppler
+       index, code phase, peak, second peak, noise floor and exponent are
+       zero.
    * - Spectrum build
      - The two frames of the replica run out, and the slot holds no
        spectrum afterwards. A build stopped before its slot check has ended
@@ -3571,11 +3603,12 @@ written before the previous one has reached the ADC side are added together.
 Writes of ``PPS_PERIOD``, ``PPS_FRACTION``, ``PPS_WIDTH`` and ``PPS_CTRL``
 also reach the ADC side within 16 ADC periods.
 
-After an arm or a step, an edge less than 16 counts after the current count
-is skipped: the schedule advances by one period in each ADC period until the
-next edge is at least 16 counts ahead. A skipped edge has no pulse, record or
-number. A ``PPS_START`` at least 32 counts after the count at the write
-response is therefore never skipped.
+After an arm or a step, an edge less than 16 counts after the current count is
+skipped: the schedule advances by one period in each ADC period until the next
+edge is at least 16 counts ahead. Counts are compared by the sign of their
+64-bit difference. A skipped edge has no pulse, record or number. A
+``PPS_START`` at least 32 counts after the count at the write response is
+therefore never skipped.
 
 The produced edges are numbered from 1 after the ADC reset, modulo 256. Each
 writes a PPS record with ``c_k`` and ``q_k``, which crosses to the core
@@ -3677,6 +3710,9 @@ table.
      - Burst abandoned, no response awaited (section 2.3)
    * - ADC reset or ``SAMPLE_CTRL.ENABLE`` cleared while channels run
      - Channels stopped with TIMEBASE after the restart, acquisition aborted
+   * - A timebase restart with a START pushed but not yet applied
+     - APPLIED before the channel-stop record or STOPPED after it. Which is
+       not specified (section 3.3).
    * - Channel-window write to an active channel
      - SLVERR, nothing written
    * - Code-memory load into words an active channel uses
@@ -3707,6 +3743,10 @@ table.
      - Ignored, no record, job number unchanged (section 10.7)
    * - ``ABORT`` or a timebase restart as a job ends
      - The job's own status, or ABORTED or TIMEBASE. Which is not specified.
+   * - ``ABORT`` or a timebase restart with bin records waiting for ring
+       space
+     - Each written or dropped, and those written are the first whole bins
+       in bin order (section 10.7)
    * - Direct snapshot load into samples a running job reads
      - The job reads each 8-sample word as it was before or after the load.
        The order is free.
