@@ -276,6 +276,10 @@ module kg_dma_checker
     logic [                1:0][RING_PTR_W-1:0] okay_offset_q;
     logic [     RING_PTR_W-1:0]                 pointer_q;
     logic                                       moved;
+    logic [                1:0][           4:0] size_q;
+    logic                                       resized;
+    logic                                       legal_shown;
+    logic [     RING_PTR_W-1:0]                 mask_shown;
 
     assign legal = ring_cfg[ring].size_log2 >= 5'(RECORD_LOG2)
         && ring_cfg[ring].size_log2 <= 5'(RING_PTR_W);
@@ -301,7 +305,16 @@ module kg_dma_checker
       end
     end
 
+    // The pointer shows the size of the cycle before, and it is reduced to a
+    // new size two cycles after the size is written.
+    always_ff @(posedge clk) begin
+      size_q <= {size_q[0], ring_cfg[ring].size_log2};
+    end
+
     assign moved = ring_status[ring].write_pointer != pointer_q;
+    assign resized = rst_n && size_q[0] != size_q[1];
+    assign legal_shown = size_q[0] >= 5'(RECORD_LOG2) && size_q[0] <= 5'(RING_PTR_W);
+    assign mask_shown = RING_PTR_W'((64'(1) << size_q[0]) - 64'(1));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -331,13 +344,28 @@ module kg_dma_checker
     // the record it passes.
     a_pointer_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        moved && legal |-> ring_status[ring].write_pointer == ((pointer_q + step) & mask))
+        moved && legal && !resized |->
+        ring_status[ring].write_pointer == ((pointer_q + step) & mask))
     else $error("kg_dma_checker: ring %0d write pointer moved by other than a record", ring);
 
     a_pointer_after_okay :
     assert property (@(posedge clk) disable iff (!rst_n)
-        moved |-> okay_q[1] && okay_offset_q[1] == pointer_q)
+        moved && !resized |-> okay_q[1] && (okay_offset_q[1] & mask) == pointer_q)
     else $error("kg_dma_checker: ring %0d write pointer passed a record without OKAY", ring);
+
+    // A new size takes the pointer modulo itself, unless a record lands in
+    // the same cycle
+    a_pointer_resized :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        moved && legal && resized |->
+        ring_status[ring].write_pointer == (pointer_q & mask) ||
+        (okay_q[1] && ring_status[ring].write_pointer == ((pointer_q + step) & mask)))
+    else $error("kg_dma_checker: ring %0d write pointer not reduced to the new size", ring);
+
+    a_pointer_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        legal_shown |-> (ring_status[ring].write_pointer & ~mask_shown) == '0)
+    else $error("kg_dma_checker: ring %0d write pointer outside its ring", ring);
 
   end
 

@@ -55,6 +55,8 @@ module kg_dma_ring
   ring_state_e                  state_q;
   logic                         enable_q;
   pointer_t                     mask_q;
+  logic                         resize_q;
+  pointer_t                     alloc_q;
   pointer_t                     alloc_next_q;
   pointer_t                     issue_q;
   pointer_t                     issue_next_q;
@@ -72,6 +74,9 @@ module kg_dma_ring
 
   pointer_t                     mask_d;
   pointer_t                     read_aligned;
+  pointer_t                     alloc_kept;
+  pointer_t                     issue_kept;
+  pointer_t                     write_kept;
   pointer_t                     alloc_next;
   pointer_t                     issue_next;
   pointer_t                     write_next;
@@ -90,6 +95,9 @@ module kg_dma_ring
   assign alloc_next   = alloc_next_q & mask_q;
   assign issue_next   = issue_next_q & mask_q;
   assign write_next   = write_next_q & mask_q;
+  assign alloc_kept   = alloc_q & mask_q;
+  assign issue_kept   = issue_q & mask_q;
+  assign write_kept   = write_q & mask_q;
   assign full         = ((alloc_next ^ read_aligned) & mask_q) == '0;
 
   // In the error state the records after the write pointer are discarded,
@@ -173,6 +181,7 @@ module kg_dma_ring
     if (!rst_n) begin
       state_q          <= RING_RUN;
       enable_q         <= 1'b0;
+      alloc_q          <= '0;
       alloc_next_q     <= RECORD_STEP;
       issue_q          <= '0;
       issue_next_q     <= RECORD_STEP;
@@ -187,8 +196,16 @@ module kg_dma_ring
       full_q   <= (state_q == RING_RUN) ? full : landed_full;
       error_q  <= failed;
 
+      // A new size takes each pointer modulo itself a cycle after the mask
+      // changes. The next offsets are formed again from the reduced
+      // pointers, because one kept from a smaller size is wrong once the
+      // ring grows. A pointer that moves in that cycle is already reduced.
       if (push) begin
+        alloc_q      <= alloc_next;
         alloc_next_q <= alloc_next + RECORD_STEP;
+      end else if (resize_q) begin
+        alloc_q      <= alloc_kept;
+        alloc_next_q <= alloc_kept + RECORD_STEP;
       end
 
       // The head sits at the issue offset and the records behind it follow
@@ -196,11 +213,17 @@ module kg_dma_ring
       if (pop) begin
         issue_q      <= issue_next;
         issue_next_q <= issue_next + RECORD_STEP;
+      end else if (resize_q) begin
+        issue_q      <= issue_kept;
+        issue_next_q <= issue_kept + RECORD_STEP;
       end
 
       if (completed) begin
         write_q      <= write_next;
         write_next_q <= write_next + RECORD_STEP;
+      end else if (resize_q) begin
+        write_q      <= write_kept;
+        write_next_q <= write_kept + RECORD_STEP;
       end
 
       case ({
@@ -228,6 +251,7 @@ module kg_dma_ring
           // pointer, so writing restarts where the pointer stopped.
           if (rearm_done) begin
             state_q      <= RING_RUN;
+            alloc_q      <= write_q;
             alloc_next_q <= write_next_q;
             issue_q      <= write_q;
             issue_next_q <= write_next_q;
@@ -241,6 +265,14 @@ module kg_dma_ring
   // right in the first cycle after release.
   always_ff @(posedge clk) begin
     mask_q <= mask_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resize_q <= 1'b0;
+    end else begin
+      resize_q <= mask_d != mask_q;
+    end
   end
 
   // Discarded records, added a cycle late to keep the record handshake off
@@ -264,7 +296,7 @@ module kg_dma_ring
   // Status and interrupts
   // ==========================================================================
 
-  assign status.write_pointer  = write_q;
+  assign status.write_pointer  = write_kept;
   assign status.full           = full_q;
   assign status.error_response = error_response_q;
   assign status.discarded      = discarded_q;

@@ -7,7 +7,8 @@
 module tb_dma #(
     parameter int RUN_CYCLES = 40000,
     parameter int SHORT_RESET_CYCLES = 0,
-    parameter bit FULL_PROBE = 1'b0
+    parameter bit FULL_PROBE = 1'b0,
+    parameter bit RESIZE_PROBE = 1'b0
 );
   import kg_pkg::*;
 
@@ -29,6 +30,9 @@ module tb_dma #(
   localparam int SHORT_RESET_PAUSE = 4000;
   localparam int FULL_LAG_MAX = 2;
   localparam int FULL_PROBE_CYCLES = 4;
+  localparam int RESIZE_GAP = 700;
+  localparam int RESIZE_SHOWN = 4;
+  localparam int RESIZE_LOG2_MAX = 8;
 
   localparam longint LOAD_REGION = 64'h30_0000_0000;
   localparam longint LOAD_REGION_BYTES = 64'h1_0000;
@@ -46,6 +50,12 @@ module tb_dma #(
     FIRMWARE_SLOW,
     FIRMWARE_STALL
   } firmware_mode_e;
+
+  typedef enum int {
+    RESIZE_IDLE,
+    RESIZE_DRAIN,
+    RESIZE_CHECK
+  } resize_state_e;
 
   typedef enum int {
     SLOT_FREE,
@@ -309,6 +319,14 @@ module tb_dma #(
   longint full_probe_cycle;
   int full_probes = 0;
 
+  // Size changes of a disabled, empty ring
+  resize_state_e resize_state = RESIZE_IDLE;
+  int resize_ring = -1;
+  longint resize_cycle = 0;
+  longint resize_write = 0;
+  int resize_probes = 0;
+  int resize_wrapped = 0;
+
   // Counters for the summary
   longint w_beats_window = 0;
   longint w_beats_single = 0;
@@ -377,6 +395,8 @@ module tb_dma #(
       full_probe_error[ring]    = -1;
     end
     full_probe_ring = -1;
+    resize_state    = RESIZE_IDLE;
+    resize_ring     = -1;
     for (int id = 0; id < 2; id++) begin
       ar_queue[id].delete();
     end
@@ -737,6 +757,9 @@ module tb_dma #(
     int     slot;
     for (int ring = 0; ring < RINGS; ring++) begin
       offset = longint'(ring_status[ring].write_pointer);
+      if (resize_state == RESIZE_CHECK && ring == resize_ring) begin
+        continue;
+      end
       if (offset != write_offset[ring]) begin
         slot = int'(write_offset[ring] >> record_log2(ring));
         if (offset != ((write_offset[ring] + (longint'(1) << record_log2(
@@ -875,7 +898,8 @@ module tb_dma #(
         default:       take = 1'b0;
       endcase
 
-      if (take && ring_cfg[ring].enable && write_offset[ring] != read_offset[ring]) begin
+      if (take && (ring_cfg[ring].enable || (resize_state == RESIZE_DRAIN && ring == resize_ring))
+          && write_offset[ring] != read_offset[ring]) begin
         slot    = int'(read_offset[ring] >> record_log2(ring));
         address = ring_base[ring] + read_offset[ring];
         stored  = '0;
@@ -968,6 +992,83 @@ module tb_dma #(
         ring_cfg[ring].enable <= 1'b1;
       end
     end
+  endtask
+
+  // Firmware disables a ring, reads it empty and writes a new size, smaller
+  // and larger in turn. RING_WRITE must then hold the old write pointer
+  // modulo the new size, and records carry on from there.
+  task automatic ring_resize_probe();
+    int     ring;
+    int     old_log2;
+    int     new_log2;
+    longint expected_write;
+
+    if (!RESIZE_PROBE) begin
+      return;
+    end
+    ring = resize_ring;
+    case (resize_state)
+      RESIZE_IDLE: begin
+        if (phase == PHASE_RANDOM && (cycle - phase_start) % RESIZE_GAP == RESIZE_GAP - 1) begin
+          ring = resize_probes % RINGS;
+          if (ring_failed[ring] == 0 && !firmware_disabled[ring] && ring_cfg[ring].enable) begin
+            resize_ring             = ring;
+            resize_state            = RESIZE_DRAIN;
+            firmware_disabled[ring] = 1'b1;
+            enable_until[ring]      = cycle + 64'd1_000_000;
+            ring_cfg[ring].enable <= 1'b0;
+          end
+        end
+      end
+      RESIZE_DRAIN: begin
+        if (ring_failed[ring] != 0 || !firmware_disabled[ring]) begin
+          resize_state = RESIZE_IDLE;
+          resize_ring  = -1;
+        end else if (expected[ring].size() == 0 && write_offset[ring] == read_offset[ring]
+                     && b_queue[ring].size() == 0) begin
+          old_log2 = ring_size_log2[ring];
+          if (resize_probes % (2 * RINGS) < RINGS && old_log2 > record_log2(ring) + 1) begin
+            new_log2 = $urandom_range(old_log2 - 1, record_log2(ring) + 1);
+          end else begin
+            new_log2 = $urandom_range(record_log2(ring) + RESIZE_LOG2_MAX, old_log2 + 1);
+          end
+          expected_write = write_offset[ring] % (longint'(1) << new_log2);
+          if (expected_write != write_offset[ring]) begin
+            resize_wrapped++;
+          end
+          if (resize_probes < RESIZE_SHOWN) begin
+            $display("tb_dma: ring %0d resized from %0d to %0d bytes with RING_WRITE %h", ring,
+                     longint'(1) << old_log2, longint'(1) << new_log2, write_offset[ring]);
+          end
+          ring_size_log2[ring] = new_log2;
+          ring_cfg[ring].size_log2 <= 5'(new_log2);
+          slot_state[ring].delete();
+          resize_write       = expected_write;
+          write_offset[ring] = expected_write;
+          resize_cycle       = cycle;
+          resize_state       = RESIZE_CHECK;
+        end
+      end
+      default: begin
+        if (cycle == resize_cycle + 4) begin
+          if (longint'(ring_status[ring].write_pointer) != resize_write) begin
+            fail($sformatf(
+                 "ring %0d RING_WRITE %h after the size change, expected %h",
+                 ring,
+                 ring_status[ring].write_pointer,
+                 resize_write
+                 ));
+          end
+          read_offset[ring] = resize_write;
+          ring_cfg[ring].read_pointer <= RING_PTR_W'(resize_write);
+        end else if (cycle == resize_cycle + 6) begin
+          enable_until[ring] = cycle;
+          resize_probes++;
+          resize_state = RESIZE_IDLE;
+          resize_ring  = -1;
+        end
+      end
+    endcase
   endtask
 
   // Errors on chosen address ranges at chosen times
@@ -1317,9 +1418,10 @@ module tb_dma #(
     end
     if (load_count == 0 || load_error_count == 0 || error_events == 0 || full_cycles == 0
         || !mid_reset_done || !first_access_checked
-        || (SHORT_RESET_CYCLES > 0 && !short_reset_done) || (FULL_PROBE && full_probes == 0)) begin
+        || (SHORT_RESET_CYCLES > 0 && !short_reset_done) || (FULL_PROBE && full_probes == 0)
+        || (RESIZE_PROBE && (resize_probes < 2 * RINGS || resize_wrapped == 0))) begin
       fail($sformatf(
-           "run too short: %0d loads (%0d failed), %0d ring errors, %0d full cycles, reset %0b, first access %0b, short reset %0b, FULL probes %0d",
+           "run too short: %0d loads (%0d failed), %0d ring errors, %0d full cycles, reset %0b, first access %0b, short reset %0b, FULL probes %0d, size changes %0d (%0d wrapped)",
            load_count,
            load_error_count,
            error_events,
@@ -1327,7 +1429,9 @@ module tb_dma #(
            mid_reset_done,
            first_access_checked,
            short_reset_done,
-           full_probes
+           full_probes,
+           resize_probes,
+           resize_wrapped
            ));
     end
   endtask
@@ -1370,6 +1474,7 @@ module tb_dma #(
       ring_firmware();
       ring_full_check();
       ring_full_probe();
+      ring_resize_probe();
       inject_errors();
       irq_check();
       load_checks();
@@ -1531,8 +1636,9 @@ module tb_dma #(
         "tb_dma: W busy %.3f (four rings) and %.3f (dump ring), at most %0d writes and %0d reads in flight",
         throughput, throughput_single, writes_open_max, reads_open_max);
     $display(
-        "tb_dma: %0d ring errors, %0d loads (%0d failed), %0d full-ring cycles, %0d plain disables, %0d FULL probes",
-        error_events, load_count, load_error_count, full_cycles, disable_events, full_probes);
+        "tb_dma: %0d ring errors, %0d loads (%0d failed), %0d full-ring cycles, %0d plain disables, %0d FULL probes, %0d size changes (%0d wrapped)",
+        error_events, load_count, load_error_count, full_cycles, disable_events, full_probes,
+        resize_probes, resize_wrapped);
     if (errors == 0) begin
       $display("tb_dma PASS: %0d records landed, %0d discarded", total_landed, total_discarded);
       $finish;
