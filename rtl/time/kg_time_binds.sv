@@ -15,6 +15,7 @@ bind kg_time kg_time_checker checker_inst (
     .event_wr_ready    (event_wr_ready),
     .events_dropped_adc(drops_adc.events),
     .tic_pending       (status.tic_pending),
+    .record_restart    (merge_inst.restart),
     .records_valid     (records.valid),
     .records_ready     (records.ready),
     .records_data      (records.data),
@@ -61,4 +62,27 @@ bind kg_time kg_time_slots_checker #(
     .active         (tic.active),
     .stop_valid     (tic.stop_valid),
     .stop_channel   (tic.stop_channel)
+);
+
+bind kg_time kg_time_request_checker request_checker_inst (
+    .clk             (core_clk),
+    .rst_n           (core_rst_n),
+    .tic_restart     (tic_inst.restart),
+    .now             (tic_inst.now),
+    .now_waiting_q   (tic_inst.now_waiting_q),
+    .now_take        (tic_inst.now_take),
+    .now_overflow    (tic_inst.now_overflow),
+    .arm_request_q   (tic_inst.arm_request_q),
+    .idle            (tic_inst.state_q == tic_inst.ST_IDLE),
+    .deciding        (tic_inst.state_q == tic_inst.ST_DECIDE),
+    .source_now      (tic_inst.source_q == tic_inst.SOURCE_NOW),
+    .set_valid       (tic_inst.set_valid),
+    .refuse          (tic_inst.refuse),
+    .merge_restart   (merge_inst.restart),
+    .restarts        (merge_inst.restarts),
+    .first_count     (merge_inst.first_count),
+    .timebase_q      (merge_inst.timebase_q),
+    .stage_valid_q   (merge_inst.stage_valid_q),
+    .stage_timebase_q(merge_inst.stage_timebase_q),
+    .stage_q         (merge_inst.stage_q)
 );

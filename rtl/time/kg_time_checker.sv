@@ -22,6 +22,7 @@ module kg_time_checker
 
     // Core clock
     input logic [          1:0]              tic_pending,
+    input logic                              record_restart,
     input logic                              records_valid,
     input logic                              records_ready,
     input logic [ RECORD_W-1:0]              records_data,
@@ -40,14 +41,22 @@ module kg_time_checker
   // Ring handshake
   // ==========================================================================
 
+  logic record_withdrawn_q;
+
+  always_ff @(posedge core_clk) begin
+    record_withdrawn_q <= record_restart && records_data[3:0] == REC_TIMEBASE;
+  end
+
   // core_rst_n is in the antecedent because disable iff sees its current
   // value, already high at the last edge of a one-cycle reset, where the
-  // sampled valid still comes from before the reset.
+  // sampled valid still comes from before the reset. A timebase record on
+  // offer is withdrawn by the restart that replaces it.
   a_record_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    core_rst_n && records_valid && !records_ready |=> records_valid && $stable(
+    core_rst_n && records_valid && !records_ready |=>
+    (records_valid && $stable(
       records_data
-  ));
+  )) || record_withdrawn_q);
 
   a_record_kind :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -166,7 +166,9 @@ module kg_time_merge
   // Timebase record
   // ==========================================================================
 
-  // A restart that comes while the previous timebase record waits replaces it
+  // A restart that comes while the previous timebase record waits replaces
+  // it. A record already staged toward the ring is withdrawn (see the
+  // staging buffer), and the new one follows the TICs its restart aborts.
   logic               timebase_q;
   logic [        7:0] timebase_restarts_q;
   logic [COUNT_W-1:0] timebase_count_q;
@@ -299,14 +301,25 @@ module kg_time_merge
   localparam int SLICE_W = (RECORD_W + SELECT_COPIES - 1) / SELECT_COPIES;
 
   logic [              1:0][RECORD_W-1:0] stage_q;
+  logic [              1:0]               stage_timebase_q;
   logic                                   write_index_q;
   (* keep = "true" *)
   logic [SELECT_COPIES-1:0]               read_index_q;
   logic                                   push;
   logic                                   pop;
+  logic                                   withdraw_head;
+  logic                                   withdraw_tail;
 
   assign push = (pick != PICK_NONE);
-  assign pop  = out_valid && records.ready;
+  assign pop = out_valid && records.ready;
+
+  // A restart withdraws a staged timebase record that the ring has not
+  // taken, at the head even while it is offered. Nothing is pushed in the
+  // restart cycle, and at most one timebase record is held, so the two
+  // cases exclude each other.
+  assign withdraw_head = restart && !pop && stage_valid_q[read_index_q[0]] &&
+      stage_timebase_q[read_index_q[0]];
+  assign withdraw_tail = restart && stage_valid_q == 2'b11 && stage_timebase_q[!read_index_q[0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -318,10 +331,20 @@ module kg_time_merge
         stage_valid_q[write_index_q] <= 1'b1;
         write_index_q                <= !write_index_q;
       end
-      if (pop) begin
+      if (pop || withdraw_head) begin
         stage_valid_q[read_index_q[0]] <= 1'b0;
         read_index_q                   <= ~read_index_q;
       end
+      if (withdraw_tail) begin
+        stage_valid_q[!read_index_q[0]] <= 1'b0;
+        write_index_q                   <= !read_index_q[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      stage_timebase_q[write_index_q] <= (choice == PICK_TIMEBASE);
     end
   end
 

@@ -170,7 +170,7 @@ module kg_time_tic
 
   state_e                     state_q;
   source_e                    source_q;
-  logic                       now_q;
+  logic    [             1:0] now_waiting_q;
   logic                       arm_request_q;
   logic    [     COUNT_W-1:0] arm_value_q;
   logic                       armed_q;
@@ -189,6 +189,11 @@ module kg_time_tic
   logic    [             1:0] settle_q;
   logic                       full;
   logic                       refuse;
+  logic                       now_waiting;
+  logic                       now_take;
+  logic                       now_repost;
+  logic    [             2:0] now_sum;
+  logic                       now_overflow;
   logic    [  TIC_SLOT_W-1:0] free_slot;
   logic    [        HALF_W:0] low_sum;
   half_t                      arm_high_q;
@@ -199,10 +204,22 @@ module kg_time_tic
   assign full = &slot_busy;
   assign free_slot = slot_busy[0] ? TIC_SLOT_W'(1) : TIC_SLOT_W'(0);
 
+  // TIC_NOW writes are counted, so one that comes while another is on its
+  // way is decided in turn. A restart sends a TIC_NOW in progress back to
+  // the count. Past three waiting, a write is refused at once, because the
+  // two before it fill both slots.
+  assign now_waiting = now_waiting_q != '0;
+  assign now_take = (state_q == ST_IDLE) && !restart && !arm_request_q && now_waiting;
+  assign now_repost = restart && (source_q == SOURCE_NOW) &&
+      (state_q inside {ST_MAX_LOW, ST_MAX_HIGH, ST_DECIDE});
+  assign now_sum = 3'(now_waiting_q) + 3'(now) + 3'(now_repost) - 3'(now_take);
+  assign now_overflow = now_sum > 3'd3;
+
   // A TIC_NOW while the timebase is closed, or any TIC with both slots
   // busy, is refused
-  assign refuse = (state_q == ST_IDLE && !arm_request_q && now_q && !open) ||
-      (state_q == ST_DECIDE && open && full && !restart);
+  assign refuse = (now_take && !open) ||
+      (state_q == ST_DECIDE && !restart && source_q == SOURCE_NOW && !open) ||
+      (state_q == ST_DECIDE && open && full && !restart) || now_overflow;
   assign set_valid = (state_q == ST_DECIDE) && open && !full && !restart;
   assign set_slot = free_slot;
   assign set_count = work_q;
@@ -220,7 +237,7 @@ module kg_time_tic
     if (!rst_n) begin
       state_q          <= ST_IDLE;
       source_q         <= SOURCE_NOW;
-      now_q            <= 1'b0;
+      now_waiting_q    <= '0;
       arm_request_q    <= 1'b0;
       armed_q          <= 1'b0;
       previous_valid_q <= 1'b0;
@@ -230,9 +247,7 @@ module kg_time_tic
       settle_q         <= '0;
       due_q            <= '1;
     end else begin
-      if (now) begin
-        now_q <= 1'b1;
-      end
+      now_waiting_q <= now_overflow ? 2'd3 : now_sum[1:0];
       if (arm) begin
         arm_request_q <= 1'b1;
       end
@@ -244,8 +259,12 @@ module kg_time_tic
 
       if (restart) begin
         // Forget the previous TIC and work the due count out again. A
-        // periodic series starts over at the restart count.
+        // periodic series starts over at the restart count, and an arm in
+        // progress is taken again.
         previous_valid_q <= 1'b0;
+        if (state_q inside {ST_ARM_LOW, ST_ARM_HIGH}) begin
+          arm_request_q <= 1'b1;
+        end
         if (periodic && armed_q) begin
           arm_count_q <= first_count;
         end
@@ -254,11 +273,14 @@ module kg_time_tic
         case (state_q)
           ST_IDLE: begin
             if (arm_request_q) begin
-              state_q <= ST_ARM_LOW;
-            end else if (now_q && !open) begin
-              now_q <= now;
-            end else if (now_q || (armed_q && open && reached_q)) begin
-              source_q <= now_q ? SOURCE_NOW : SOURCE_ARMED;
+              arm_request_q <= arm;
+              state_q       <= ST_ARM_LOW;
+            end else if (now_waiting && open) begin
+              source_q <= SOURCE_NOW;
+              work_q   <= ceil_ready_q;
+              state_q  <= previous_valid_q ? ST_MAX_LOW : ST_DECIDE;
+            end else if (!now_waiting && armed_q && open && reached_q) begin
+              source_q <= SOURCE_ARMED;
               work_q   <= ceil_ready_q;
               state_q  <= previous_valid_q ? ST_MAX_LOW : ST_DECIDE;
             end
@@ -275,7 +297,6 @@ module kg_time_tic
           ST_ARM_HIGH: begin
             arm_count_q[COUNT_W-1:HALF_W] <= carry_q ? arm_carried_q : arm_high_q;
             armed_q                       <= 1'b1;
-            arm_request_q                 <= arm;
             state_q                       <= ST_DUE_LOW;
           end
 
@@ -299,12 +320,11 @@ module kg_time_tic
             // loaded whatever the timebase does
             base_q <= full ? due_q : work_q;
             if (!open) begin
-              // Closed since the request: a TIC_NOW is refused at IDLE, an
-              // armed TIC waits for the opening
+              // Closed since the request: a TIC_NOW is refused, an armed TIC
+              // waits for the opening
               state_q <= ST_IDLE;
             end else if (full) begin
               if (source_q == SOURCE_NOW) begin
-                now_q   <= now;
                 state_q <= ST_IDLE;
               end else if (periodic) begin
                 rearm_q <= 1'b0;
@@ -317,7 +337,6 @@ module kg_time_tic
               number_q         <= number_q + 1'b1;
               previous_valid_q <= 1'b1;
               if (source_q == SOURCE_NOW) begin
-                now_q   <= now;
                 rearm_q <= 1'b0;
               end else begin
                 rearm_q <= periodic;
@@ -396,7 +415,7 @@ module kg_time_tic
     rearm_carried_q <= base_q[COUNT_W-1:HALF_W] + half_t'(period_step_q[HALF_W]) + half_t'(1);
   end
 
-  assign armed   = armed_q || arm_request_q;
+  assign armed   = armed_q || arm_request_q || (state_q inside {ST_ARM_LOW, ST_ARM_HIGH});
   assign refused = refused_q;
   assign number  = number_q;
 
