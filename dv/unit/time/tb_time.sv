@@ -577,6 +577,7 @@ module tb_time;
   logic [63:0] now_low = '0;
   logic [63:0] now_high = '0;
   bit          expect_refusal = 1'b0;
+  int          now_burst = 0;
   int          tics_set = 0;
   int          refusals_seen = 0;
 
@@ -619,7 +620,9 @@ module tb_time;
     logic [63:0] floor_count;
     floor_count = model_previous_valid ? model_previous + TIC_SPACING : '0;
 
-    if (expect_now) begin
+    if (expect_now || now_burst > 0) begin
+      // The newest count at the set is not above the one seen now
+      now_high = ceil8(tb_latest + 64);
       if (count < max64(now_low, floor_count) || count > max64(now_high, floor_count)) begin
         fail($sformatf(
              "TIC_NOW set at %0d, expected %0d to %0d",
@@ -632,7 +635,11 @@ module tb_time;
              )
              ));
       end
-      expect_now = 1'b0;
+      if (expect_now) begin
+        expect_now = 1'b0;
+      end else begin
+        now_burst--;
+      end
     end else if (model_armed) begin
       logic [63:0] due;
       due = due_count();
@@ -700,9 +707,7 @@ module tb_time;
     command.tic_now <= 1'b1;
     @(posedge core_clk);
     command.tic_now <= 1'b0;
-    core_cycles(16);
-    now_high = ceil8(tb_latest + 64);
-    core_cycles(QUIET_CYCLES);
+    core_cycles(16 + QUIET_CYCLES);
     if (expect_now) fail("TIC_NOW not set");
     expect_now = 1'b0;
   endtask
@@ -1530,6 +1535,79 @@ module tb_time;
     wait_tics_done(7);
   endtask
 
+  // Three TIC_NOW writes closer than the sequencer takes them. The first two
+  // are set and the third is refused, whatever the spacing.
+  task automatic run_tic_now_burst();
+    int spacings[] = '{1, 2, 3, 5, 7, 9, 12, 13, 14, 16};
+    int number_before;
+    foreach (spacings[index]) begin
+      wait_tics_done(int'(tics_completed) + tics.size());
+      wait_quiet();
+      quiet_until   = core_cycle + 2 * QUIET_CYCLES;
+      number_before = int'(status.tic_number);
+      @(posedge core_clk);
+      now_low   = ceil8(tb_latest + 64 - 2);
+      now_burst = 2;
+      for (int write = 0; write < 3; write++) begin
+        command.tic_now <= 1'b1;
+        @(posedge core_clk);
+        command.tic_now <= 1'b0;
+        core_cycles(spacings[index] - 1);
+      end
+      core_cycles(30);
+      if (status.tic_pending != 2 || status.tic_number != 8'(number_before + 2)
+          || !status.tic_refused || now_burst != 0) begin
+        fail($sformatf(
+             "TIC_NOW writes %0d cycles apart: PENDING %0d, NUMBER %0d from %0d, REFUSED %0b",
+             spacings[index],
+             status.tic_pending,
+             status.tic_number,
+             number_before,
+             status.tic_refused
+             ));
+      end
+      now_burst = 0;
+      clear_refused();
+    end
+    wait_tics_done(int'(tics_completed) + tics.size());
+  endtask
+
+  // A second arm soon after the first replaces it, whatever the spacing
+  task automatic run_tic_arm_replace();
+    int spacings[] = '{1, 2, 3, 4, 1, 2, 3, 4};
+    logic [63:0] first;
+    logic [63:0] second;
+    foreach (spacings[index]) begin
+      wait_tics_done(int'(tics_completed) + tics.size());
+      wait_quiet();
+      if (index < 4) begin
+        first  = tb_latest + 64'd12000;
+        second = tb_latest + 64'd3000;
+      end else begin
+        first  = tb_latest + 64'd3000;
+        second = tb_latest + 64'd12000;
+      end
+      @(posedge core_clk);
+      cfg.tic_next    <= first;
+      command.tic_arm <= 1'b1;
+      @(posedge core_clk);
+      command.tic_arm <= 1'b0;
+      core_cycles(spacings[index] - 1);
+      cfg.tic_next    <= second;
+      command.tic_arm <= 1'b1;
+      @(posedge core_clk);
+      command.tic_arm <= 1'b0;
+      model_armed     = 1'b1;
+      model_arm_count = ceil8(second);
+      wait_tics_done(int'(tics_completed) + 1);
+      if (model_armed || status.tic_armed) begin
+        fail($sformatf("arms %0d cycles apart: ARMED still set", spacings[index]));
+      end
+    end
+    // Nothing more is set at the first count
+    core_cycles(140_000);
+  endtask
+
   task automatic wait_tic_count(input int count);
     longint deadline;
     deadline = core_cycle + 600_000;
@@ -1715,6 +1793,55 @@ module tb_time;
     wait_tics_done(int'(tics_completed) + 1);
   endtask
 
+  // Restarts while the ring is held leave one timebase record, the latest,
+  // for when the ring takes records again. The waiting record sits in the
+  // head or the tail of the staging toward the ring, or behind it, and a
+  // TIC aborted between the restarts completes ahead of it.
+  task automatic run_timebase_held();
+    int restarts_of[] = '{2, 3, 2, 5, 2, 3};
+    int events_of[] = '{0, 1, 0, 3, 0, 0};
+    bit tic_of[] = '{0, 0, 1, 0, 0, 1};
+    bit late_event_of[] = '{0, 0, 0, 0, 1, 0};
+    int gap;
+    longint records_before;
+    longint deadline;
+    set_event_enable(1'b1);
+    foreach (restarts_of[index]) begin
+      wait_tics_done(int'(tics_completed) + tics.size());
+      records_before = timebase_records;
+      ring_stall = 1'b1;
+      repeat (events_of[index]) raise_event(5000, 2, 3);
+      core_cycles(300);
+      for (int restart = 0; restart < restarts_of[index]; restart++) begin
+        open_timebase();
+        gap = 20 + 37 * restart;
+        if (restart == 0 && tic_of[index]) begin
+          core_cycles(200);
+          request_now();
+        end
+        if (restart == 0 && late_event_of[index]) begin
+          raise_event(5000, 2, 3);
+          core_cycles(300);
+        end
+        core_cycles(gap);
+      end
+      core_cycles(100);
+      ring_stall = 1'b0;
+      deadline   = core_cycle + 20_000;
+      while (timebase_record_due && core_cycle < deadline) @(posedge core_clk);
+      core_cycles(200);
+      if (timebase_records != records_before + 1) begin
+        fail($sformatf(
+             "%0d restarts behind a held ring gave %0d timebase records",
+             restarts_of[index],
+             timebase_records - records_before
+             ));
+      end
+    end
+    adc_cycles(64);
+    if (expected_events.size() != 0) fail("events behind a held ring not recorded");
+  endtask
+
   // The ADC clock stops and starts again with edges and TICs on their way
   task automatic run_clock_stop();
     set_event_enable(1'b1);
@@ -1766,6 +1893,9 @@ module tb_time;
       "tic_periodic": run_tic_periodic();
       "resets": run_resets();
       "clock_stop": run_clock_stop();
+      "tic_now_burst": run_tic_now_burst();
+      "tic_arm_replace": run_tic_arm_replace();
+      "timebase_held": run_timebase_held();
       "all": begin
         run_events();
         run_event_burst();
