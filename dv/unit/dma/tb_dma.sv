@@ -325,6 +325,8 @@ module tb_dma #(
   longint resize_cycle = 0;
   longint resize_write = 0;
   int resize_probes = 0;
+  bit resize_shrunk = 1'b0;
+  bit resize_chain = 1'b0;
   int resize_wrapped = 0;
 
   // Counters for the summary
@@ -397,6 +399,7 @@ module tb_dma #(
     full_probe_ring = -1;
     resize_state    = RESIZE_IDLE;
     resize_ring     = -1;
+    resize_chain    = 1'b0;
     for (int id = 0; id < 2; id++) begin
       ar_queue[id].delete();
     end
@@ -996,7 +999,8 @@ module tb_dma #(
 
   // Firmware disables a ring, reads it empty and writes a new size, smaller
   // and larger in turn. RING_WRITE must then hold the old write pointer
-  // modulo the new size, and records carry on from there.
+  // modulo the new size, and records carry on from there. Some smaller
+  // sizes are followed at once by the largest, with no record between.
   task automatic ring_resize_probe();
     int     ring;
     int     old_log2;
@@ -1027,7 +1031,11 @@ module tb_dma #(
         end else if (expected[ring].size() == 0 && write_offset[ring] == read_offset[ring]
                      && b_queue[ring].size() == 0) begin
           old_log2 = ring_size_log2[ring];
-          if (resize_probes % (2 * RINGS) < RINGS && old_log2 > record_log2(ring) + 1) begin
+          if (resize_chain && old_log2 < record_log2(ring) + RESIZE_LOG2_MAX) begin
+            new_log2 = record_log2(ring) + RESIZE_LOG2_MAX;
+          end else if (resize_probes % (2 * RINGS) < RINGS && old_log2 > record_log2(
+                  ring
+              ) + 1) begin
             new_log2 = $urandom_range(old_log2 - 1, record_log2(ring) + 1);
           end else begin
             new_log2 = $urandom_range(record_log2(ring) + RESIZE_LOG2_MAX, old_log2 + 1);
@@ -1040,6 +1048,7 @@ module tb_dma #(
             $display("tb_dma: ring %0d resized from %0d to %0d bytes with RING_WRITE %h", ring,
                      longint'(1) << old_log2, longint'(1) << new_log2, write_offset[ring]);
           end
+          resize_shrunk        = new_log2 < old_log2;
           ring_size_log2[ring] = new_log2;
           ring_cfg[ring].size_log2 <= 5'(new_log2);
           slot_state[ring].delete();
@@ -1062,10 +1071,16 @@ module tb_dma #(
           read_offset[ring] = resize_write;
           ring_cfg[ring].read_pointer <= RING_PTR_W'(resize_write);
         end else if (cycle == resize_cycle + 6) begin
-          enable_until[ring] = cycle;
           resize_probes++;
-          resize_state = RESIZE_IDLE;
-          resize_ring  = -1;
+          if (!resize_chain && resize_shrunk && resize_probes % 2 == 0) begin
+            resize_chain = 1'b1;
+            resize_state = RESIZE_DRAIN;
+          end else begin
+            resize_chain       = 1'b0;
+            enable_until[ring] = cycle;
+            resize_state       = RESIZE_IDLE;
+            resize_ring        = -1;
+          end
         end
       end
     endcase
