@@ -316,6 +316,9 @@ module tb_top;
   `include "top_acq_handover.svh"
   `include "top_acq_occupancy.svh"
   `include "top_acq_abort_rerun.svh"
+  `include "top_acq_ring_hold.svh"
+  `include "top_acq_hold_abort.svh"
+  `include "top_acq_ring_resize.svh"
   `include "top_ring_error.svh"
   `include "top_ring_full.svh"
   `include "top_ring_full_error.svh"
@@ -336,6 +339,8 @@ module tb_top;
   `include "top_time_event.svh"
   `include "top_time_pps.svh"
   `include "top_time_resets.svh"
+  `include "top_time_restart_held.svh"
+  `include "top_time_tic_burst.svh"
   `include "top_notch_common.svh"
   `include "top_notch_cw.svh"
   `include "top_notch_pair.svh"
@@ -388,6 +393,9 @@ module tb_top;
       "top_acq_handover": test_acq_handover();
       "top_acq_occupancy": test_acq_occupancy();
       "top_acq_abort_rerun": test_acq_abort_rerun();
+      "top_acq_ring_hold": test_acq_ring_hold();
+      "top_acq_hold_abort": test_acq_hold_abort();
+      "top_acq_ring_resize": test_acq_ring_resize();
       "top_ring_error": test_ring_error();
       "top_ring_full": test_ring_full();
       "top_ring_full_error": test_ring_full_error();
@@ -407,6 +415,8 @@ module tb_top;
       "top_time_event": test_time_event();
       "top_time_pps": test_time_pps();
       "top_time_resets": test_time_resets();
+      "top_time_restart_held": test_time_restart_held();
+      "top_time_tic_burst": test_time_tic_burst();
       "top_notch_cw": test_notch_cw();
       "top_notch_sweep": test_notch_sweep();
       "top_notch_pair": test_notch_pair();

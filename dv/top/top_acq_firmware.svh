@@ -54,6 +54,7 @@ record_t acq_ring[$];
 int unsigned acq_ring_taken = 0;
 byte unsigned snapshot_ring[$];
 int unsigned acq_ring_pointer = 0;
+int acq_ring_log2 = ACQ_RING_LOG2;
 int unsigned snapshot_ring_pointer = 0;
 bit acq_drain_running = 1'b0;
 bit acq_drain_hold = 1'b0;
@@ -131,7 +132,7 @@ endtask
 
 // Both acquisition rings from empty, and the drain process once
 task automatic acq_rings_setup();
-  acq_ring_enable(RING_ACQ, ACQ_RING_BASE, ACQ_RING_LOG2);
+  acq_ring_enable(RING_ACQ, ACQ_RING_BASE, acq_ring_log2);
   acq_ring_enable(RING_SNAPSHOT, SNAPSHOT_RING_BASE, SNAPSHOT_RING_LOG2);
   acq_ring_pointer = 0;
   snapshot_ring_pointer = 0;
@@ -147,7 +148,7 @@ task automatic acq_rings_setup();
 endtask
 
 task automatic acq_drain_ring(input int ring);
-  int unsigned size = 1 << ((ring == RING_ACQ) ? ACQ_RING_LOG2 : SNAPSHOT_RING_LOG2);
+  int unsigned size = 1 << ((ring == RING_ACQ) ? acq_ring_log2 : SNAPSHOT_RING_LOG2);
   int unsigned record_bytes = (ring == RING_ACQ) ? RECORD_BYTES : SNAPSHOT_RECORD_BYTES;
   logic [AXI_ADDR_W-1:0] base = (ring == RING_ACQ) ? ACQ_RING_BASE : SNAPSHOT_RING_BASE;
   int unsigned pointer = (ring == RING_ACQ) ? acq_ring_pointer : snapshot_ring_pointer;
