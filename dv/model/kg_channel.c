@@ -281,6 +281,13 @@ static int64_t floor_mod(int64_t a, int64_t b)
     return a - floor_div(a, b) * b;
 }
 
+/* Epoch numbers are taken modulo 2^32 and compared by the sign of their
+ * 32-bit difference. */
+static int32_t epoch_diff(uint32_t a, uint32_t b)
+{
+    return (int32_t)(a - b);
+}
+
 static int parity14(uint32_t value)
 {
     int bits = 0;
@@ -965,11 +972,11 @@ static int apply_boundary(channel_t *ch)
     /* Statuses in queue order */
     for (i = 0; i < run->queue_count; i++) {
         command_t c = run->queue[i];
-        if (c.epoch > epoch) {
+        if (epoch_diff(c.epoch, epoch) > 0) {
             run->queue[keep++] = c;
             continue;
         }
-        if (c.epoch < epoch || c.decision != DECISION_APPLY) {
+        if (epoch_diff(c.epoch, epoch) < 0 || c.decision != DECISION_APPLY) {
             emit_status(ch, &c, KGC_STATUS_LATE, 1, ch->band);
             continue;
         }
@@ -1333,10 +1340,10 @@ static void queue_command(channel_t *ch, command_t *c)
      * Before the first sample the newest epoch counts as e0 - 1, so a
      * command for the start epoch can be late as well. */
     if (!run->have_newest) {
-        c->decision = c->epoch > run->phase.epoch ? DECISION_APPLY : DECISION_NONE;
-    } else if ((unsigned long long)c->epoch >= (unsigned long long)run->newest_epoch + 2) {
+        c->decision = epoch_diff(c->epoch, run->phase.epoch) > 0 ? DECISION_APPLY : DECISION_NONE;
+    } else if (epoch_diff(c->epoch, run->newest_epoch) >= 2) {
         c->decision = DECISION_APPLY;
-    } else if (c->epoch > run->newest_epoch) {
+    } else if (epoch_diff(c->epoch, run->newest_epoch) > 0) {
         c->decision = DECISION_NONE;
     } else {
         position = checkpoint_find_epoch(ch, c->epoch);
@@ -1387,7 +1394,7 @@ int kgm_chan_push(int channel, int opcode, int argument, int tag,
         status = KGC_STATUS_NOT_IDLE;
     else if (c.opcode != KGC_CMD_START && !ch->run.active)
         status = KGC_STATUS_OUT_OF_ORDER;
-    else if (c.opcode != KGC_CMD_START && c.epoch < ch->last_epoch)
+    else if (c.opcode != KGC_CMD_START && epoch_diff(c.epoch, ch->last_epoch) < 0)
         status = KGC_STATUS_OUT_OF_ORDER;
 
     if (status != KGC_STATUS_APPLIED) {
