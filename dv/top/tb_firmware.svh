@@ -1003,7 +1003,7 @@ function automatic void check_dump_sequence(input int channel, input bit stopped
            "channel %0d: dump of epoch %0d where %0d was due", channel, record_epoch(r),
            expected_epoch));
     end
-    expected_epoch = longint'(record_epoch(r)) + 1;
+    expected_epoch = (longint'(record_epoch(r)) + 1) & longint'(32'hFFFF_FFFF);
     if (dump_flags(r).first != (dumps == 0)) begin
       fail($sformatf("channel %0d: FIRST flag %0b on dump %0d", channel, dump_flags(r).first, dumps
            ));

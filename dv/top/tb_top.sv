@@ -322,6 +322,8 @@ module tb_top;
   `include "top_queue_full.svh"
   `include "top_channel_retire_order.svh"
   `include "top_channel_retire_refused.svh"
+  `include "top_channel_epoch_wrap.svh"
+  `include "top_channel_restart_start.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -394,6 +396,8 @@ module tb_top;
       "top_queue_full": test_queue_full();
       "top_channel_retire_order": test_channel_retire_order();
       "top_channel_retire_refused": test_channel_retire_refused();
+      "top_channel_epoch_wrap": test_channel_epoch_wrap();
+      "top_channel_restart_start": test_channel_restart_start();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
