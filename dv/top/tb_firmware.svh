@@ -74,6 +74,10 @@ int unsigned     pushes_refused = 0;
 bit              ring_gaps_allowed = 1'b0;
 int unsigned     ring_gap_records = 0;
 
+// Every record in ring order, kept while ring_log_keep is set
+bit              ring_log_keep = 1'b0;
+record_t         ring_log              [$];
+
 // ============================================================================
 // Record fields
 // ============================================================================
@@ -712,8 +716,16 @@ function automatic void route_record(input record_t r);
   int channel = record_channel(r);
   int kind = record_kind(r);
 
+  if (ring_log_keep) ring_log.push_back(r);
   if (kind != KIND_DUMP && kind != KIND_STATUS && kind != KIND_STOP) begin
     fail($sformatf("dump ring holds a record of kind %0d", kind));
+    return;
+  end
+
+  // A BAD_CHANNEL status names no channel of the build, so it stays in the log alone
+  if (kind == KIND_STATUS && record_code(r) == STATUS_BAD_CHANNEL) return;
+  if (channel >= NUM_CHANNELS) begin
+    fail($sformatf("%s for channel %0d, beyond the build", record_text(r), channel));
     return;
   end
   if (!model_only && compare_model && kind == KIND_STATUS && record_opcode(

@@ -197,6 +197,7 @@ package tb_top_pkg;
   localparam int KIND_STOP = 3;
 
   localparam int STATUS_APPLIED = 0;
+  localparam int STATUS_BAD_CHANNEL = 1;
   localparam int STATUS_BAD_FIELD = 2;
   localparam int STATUS_OUT_OF_ORDER = 3;
   localparam int STATUS_LATE = 4;
