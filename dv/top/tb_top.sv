@@ -325,6 +325,7 @@ module tb_top;
   `include "top_channel_epoch_wrap.svh"
   `include "top_channel_restart_start.svh"
   `include "top_queue_ring_held.svh"
+  `include "top_channel_restart_mid_block.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -400,6 +401,7 @@ module tb_top;
       "top_channel_epoch_wrap": test_channel_epoch_wrap();
       "top_channel_restart_start": test_channel_restart_start();
       "top_queue_ring_held": test_queue_ring_held();
+      "top_channel_restart_mid_block": test_channel_restart_mid_block();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
