@@ -18,7 +18,7 @@ function automatic void check_mid_block_stop(input int channel, input int trial)
   longint unsigned want_epoch = plans[channel].first_epoch;
   longint unsigned first_free = plans[channel].start;
 
-  foreach (received[channel][k]) begin
+  for (int k = 0; k < received[channel].size(); k++) begin
     record_t r = received[channel][k];
 
     if (record_kind(r) == KIND_STOP) begin

@@ -4,10 +4,13 @@
 
 localparam int HELD_RING_LOG2 = 8;
 localparam int HELD_STARTS_MAX = 24;
+localparam int HELD_FAILURES = 48;
+localparam int HELD_MIXED = 48;
 localparam int HELD_START_LEAD_BLOCKS = 40;
 localparam int HELD_FIRST_EPOCH = 1000;
 localparam int HELD_FAR_EPOCH = 100000;
 localparam int HELD_READ_INTERVAL = 37;
+localparam int HELD_READ_PUSHES = 6;
 localparam int HELD_CYCLES = 60000;
 
 typedef enum int {
@@ -148,15 +151,22 @@ task automatic held_reader();
   end
 endtask
 
-// Pushes `count` commands of the kinds in `kinds`, in turn
+// Pushes `count` commands of the kinds in `kinds`, in turn. Writes win
+// over a read presented in the same cycle, so the reader in parallel may
+// wait to the end of the batch, and a read between pushes every few
+// pushes is served at once.
 task automatic held_batch(input held_kind_e kinds[$], input int count, output bit ok);
   ok = 1'b1;
+  u_axil.valid_delay_max = 0;
+  u_axil.ready_delay_max = 0;
   held_reading = 1'b1;
   fork
     held_reader();
   join_none
   for (int k = 0; k < count && ok; k++) begin
     held_kind_e kind = kinds[k%kinds.size()];
+
+    if (k % HELD_READ_PUSHES == HELD_READ_PUSHES - 1) u_axil.read_expect(REG_ID, ID_VALUE);
 
     if (kind == HELD_BAD_CHANNEL && NUM_CHANNELS == 128) kind = HELD_BAD_OPCODE;
     if (kind == HELD_START && held_next_start >= held_idle_channels[0]) kind = HELD_NOT_IDLE;
@@ -168,6 +178,8 @@ task automatic held_batch(input held_kind_e kinds[$], input int count, output bi
   end
   held_reading = 1'b0;
   wait_core(4 * HELD_READ_INTERVAL);
+  u_axil.valid_delay_max = 2;
+  u_axil.ready_delay_max = 2;
 endtask
 
 // Status record of a push in the log, -1 if none, -2 if more than one
@@ -272,8 +284,6 @@ task automatic test_queue_ring_held();
   channel_test_start();
   fw_load_random_code(CODE_WORDS_RANDOM);
   ring_log_keep = 1'b1;
-  u_axil.valid_delay_max = 0;
-  u_axil.ready_delay_max = 0;
 
   for (int channel = 0; channel < 3 * starts; channel++) begin
     l5_channel_words(600, fast_code_rate(L5_BAND), words);
@@ -295,7 +305,7 @@ task automatic test_queue_ring_held();
   held_hold_ring(1'b0);
   first = held_pushes.size();
   held_batch(start_only, starts, ok);
-  if (ok) held_batch(failures, 2 * starts, ok);
+  if (ok) held_batch(failures, HELD_FAILURES, ok);
   u_axil.read_expect(ring_reg(RING_DUMP, RING_STATUS), 32'h2, 32'h3);
   held_release_ring(1'b0);
   if (!ok) return;
@@ -309,15 +319,16 @@ task automatic test_queue_ring_held();
   u_axil.read(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
   first = held_pushes.size();
   held_batch(start_only, starts, ok);
-  if (ok) held_batch(failures, 2 * starts, ok);
+  if (ok) held_batch(failures, HELD_FAILURES, ok);
   u_axil.read_expect(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
   held_release_ring(1'b1);
   if (!ok) return;
   held_check(first, "disabled ring");
 
   held_hold_ring(1'b1);
+  u_axil.read(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
   first = held_pushes.size();
-  held_batch(mix, 3 * starts, ok);
+  held_batch(mix, HELD_MIXED, ok);
   u_axil.read_expect(ring_reg(RING_DUMP, RING_WRITE), write_pointer);
   held_release_ring(1'b1);
   if (!ok) return;
@@ -327,8 +338,6 @@ task automatic test_queue_ring_held();
   // Stop by a restart, which retires the queued commands
   // ==========================================================================
 
-  u_axil.valid_delay_max = 2;
-  u_axil.ready_delay_max = 2;
   channel_restart_timebase(held_active_channels, ok);
   if (!ok) return;
   wait_core(2 * DRAIN_INTERVAL_CYCLES);
