@@ -263,21 +263,30 @@ module kg_acq_control_path
   logic stream_done;
   logic bin_hold;
   logic bin_start;
+  logic bin_final;
 
   // Bins open in the search path
-  // A bin finishes only during the first pass of the next, so with at most
+  // A bin finishes during the first pass of the next, so with at most
   // RESULT_DEPTH + 1 bins started and not taken every finished result has a
-  // place in the peak unit's queue. The accumulator moves only with input, so
-  // the last frame before a wait stays in it. That frame closes the bin before
-  // it, never the oldest open bin that the wait is for, so the wait ends.
+  // place in the peak unit's queue. The last bin of a search has no next bin
+  // and finishes in a pass of its own, so it starts only while at most
+  // RESULT_DEPTH - 1 bins are open. The accumulator moves only with input,
+  // so the last frame before a wait stays in it. That frame closes the bin
+  // before it, never the oldest open bin that the wait is for, so the wait
+  // ends as long as a wait leaves three or more bins open.
   localparam int OPEN_W = $clog2(RESULT_DEPTH + 2);
   localparam logic [OPEN_W-1:0] OPEN_BINS_MAX = OPEN_W'(RESULT_DEPTH + 1);
+  localparam logic [OPEN_W-1:0] OPEN_FINAL_MAX = OPEN_W'(RESULT_DEPTH);
+
+  if (RESULT_DEPTH < 3) begin : gen_depth_check
+    $error("kg_acq_control_path: RESULT_DEPTH must be 3 or more");
+  end
 
   logic [OPEN_W-1:0] bins_open_q;
   logic              bin_taken;
 
   assign bin_taken = bin_valid && bin_ready;
-  assign bin_hold  = bins_open_q >= OPEN_BINS_MAX;
+  assign bin_hold  = bins_open_q >= (bin_final ? OPEN_FINAL_MAX : OPEN_BINS_MAX);
 
   always_ff @(posedge clk) begin
     if (!rst_n || search_start) begin
@@ -302,6 +311,7 @@ module kg_acq_control_path
       .idle        (stream_idle),
       .bin_hold    (bin_hold),
       .bin_start   (bin_start),
+      .bin_final   (bin_final),
       .read_valid  (stream_read_valid),
       .read_ready  (job_ready),
       .read_word   (stream_read_word),

@@ -25,6 +25,7 @@ module kg_acq_control_stream
     // Bin credit
     input  logic bin_hold,
     output logic bin_start,
+    output logic bin_final,
 
     // Snapshot reads
     output logic                   read_valid,
@@ -78,6 +79,7 @@ module kg_acq_control_stream
   assign accept         = read_valid && read_ready;
   assign frame_end      = word_q == word_last_q;
   assign bin_start      = accept && bin_first_word;
+  assign bin_final      = bin_q == bin_last_q;
 
   // A stop ends the stream after the frame being read, because the units
   // downstream take whole frames only. The stop is kept off the read request
