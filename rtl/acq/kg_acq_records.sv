@@ -95,18 +95,23 @@ module kg_acq_records
   // ==========================================================================
 
   // Bin results go ahead of the final record. A bin result is taken even
-  // when bin records are off, so the search path never waits.
+  // when bin records are off, so the search path waits only on the ring.
+  // While the path drains after an abort, results and the summary are taken
+  // and dropped at once, also behind a record that waits for the ring, so
+  // that the clear at the end of the drain finds no result on offer.
   logic                   out_valid_q;
   logic                   out_final_q;
   logic                   final_taken_q;
   logic [RECORD_BITS-1:0] out_data_q;
   logic                   load_bin;
   logic                   load_final;
+  logic                   summary_load;
 
-  assign bin_ready     = !out_valid_q;
-  assign load_bin      = bin_valid && !out_valid_q;
+  assign bin_ready     = !out_valid_q || discard_bins;
+  assign load_bin      = bin_valid && !out_valid_q && !discard_bins;
   assign load_final    = final_valid && !final_taken_q && !out_valid_q && !bin_valid;
-  assign summary_ready = load_final && final_search && final_values && summary_valid;
+  assign summary_load  = load_final && final_search && final_values && summary_valid;
+  assign summary_ready = summary_load || (discard_bins && summary_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,7 +120,7 @@ module kg_acq_records
       final_taken_q <= 1'b0;
     end else begin
       if (load_bin) begin
-        out_valid_q <= bin_records && !discard_bins;
+        out_valid_q <= bin_records;
         out_final_q <= 1'b0;
       end else if (load_final) begin
         out_valid_q   <= 1'b1;
