@@ -7,6 +7,7 @@ module tb_acq_engine #(
     parameter longint WATCHDOG       = 6000000
 );
   import kg_pkg::*;
+  import kg_acq_dpi::*;
 
   `include "tb_acq_ref.svh"
 
@@ -38,6 +39,7 @@ module tb_acq_engine #(
   endfunction
 
   `include "tb_acq_signals.svh"
+  `include "tb_acq_engine_model.svh"
 
   kg_if_codemem codemem ();
 
@@ -117,6 +119,9 @@ module tb_acq_engine #(
       end
     end else begin
       if (snapshot_load_valid && snapshot_load_ready) begin
+        kgm_acq_load_beat(int'(snapshot_load_word), snapshot_load_data[31:0],
+                          snapshot_load_data[63:32], snapshot_load_data[95:64],
+                          snapshot_load_data[127:96]);
         snapshot_load_valid <= 1'b0;
         load_sent = load_sent + 1;
       end
@@ -137,13 +142,20 @@ module tb_acq_engine #(
     end
   end
 
+  // A sink_room of zero or more takes that many records and then waits, as a
+  // ring with one slot more than that which firmware does not read. A
+  // negative room takes every record.
   record_t acq_queue         [$];
   bit      sink_stall = 1'b0;
+  int      sink_room = -1;
 
   always @(posedge clk) begin
-    acq_records.ready      <= rst_n && !sink_stall;
+    if (rst_n && acq_records.valid && acq_records.ready) begin
+      acq_queue.push_back(acq_records.data);
+      if (sink_room > 0) sink_room--;
+    end
+    acq_records.ready      <= rst_n && !sink_stall && sink_room != 0;
     snapshot_records.ready <= rst_n;
-    if (rst_n && acq_records.valid && acq_records.ready) acq_queue.push_back(acq_records.data);
   end
 
   // ==========================================================================
@@ -152,10 +164,12 @@ module tb_acq_engine #(
 
   task automatic run_job(input int job_code, output record_t final_record, output int bin_count,
                          input int abort_after = 0, input bit use_restart = 1'b0);
-    longint limit = cycle + WATCHDOG / 2;
-    bit     found = 1'b0;
+    longint  limit = cycle + WATCHDOG / 2;
+    bit      found = 1'b0;
+    record_t records[$];
     cfg.job = acq_job_e'(job_code);
     @(posedge clk);
+    model_start();
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -172,6 +186,7 @@ module tb_acq_engine #(
       @(posedge clk);
       while (acq_queue.size() > 0 && !found) begin
         record_t item = acq_queue.pop_front();
+        records.push_back(item);
         if (item[3:0] == 4'h8) begin
           if (item[39:32] !== 8'(bin_count)) begin
             fail($sformatf("bin record %0d has Doppler index %0d", bin_count, item[39:32]));
@@ -188,6 +203,7 @@ module tb_acq_engine #(
       end
     end
     while (status.busy) @(posedge clk);
+    model_settle($sformatf("job %0d (code %0d)", status.job_number, job_code), records);
   endtask
 
   // Acquisition ring held full for a while
@@ -197,6 +213,8 @@ module tb_acq_engine #(
     repeat (length) @(posedge clk);
     sink_stall = 1'b0;
   endtask
+
+  `include "tb_acq_engine_hold.svh"
 
   // ==========================================================================
   // Sequence
@@ -209,6 +227,7 @@ module tb_acq_engine #(
     string   test_name;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "throughput";
+    model_reset();
     cfg = '0;
     for (int entry = 0; entry < DOPPLER_BINS_MAX; entry++) begin
       doppler_list[entry] = 32'(entry * 32'h0010_0000);
@@ -284,6 +303,12 @@ module tb_acq_engine #(
       cfg.blocks = 4'd2;
       cfg.doppler_bins = 6'd3;
       cfg.bin_records = 1'b1;
+    end else if (test_name == "ring_hold") begin
+      test_ring_hold();
+    end else if (test_name == "abort_waiting") begin
+      test_abort_waiting();
+    end else if (test_name == "abort_final_scan") begin
+      test_abort_final_scan();
     end else if (test_name == "ring_full") begin
       // One-block bins of 2,048 points, so a bin result comes every frame
       cfg.size_log2  = 4'd11;
@@ -319,6 +344,8 @@ module tb_acq_engine #(
     end
 
     repeat (20) @(posedge clk);
+    $display("tb_acq_engine: %0d jobs, %0d records compared with the model", model_jobs,
+             model_records);
     if (errors == 0) begin
       $display("tb_acq_engine PASS (%s)", test_name);
       $finish;
