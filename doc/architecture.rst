@@ -989,9 +989,13 @@ two cycles (three for the snapshot job port, whose response is registered).
 
 A search writes one bin record per bin when ``BIN_RECORDS`` is set and a
 summary record at its end. Every other job ends with a job record. The
-records unit takes every bin result, also with bin records off, so the
-search path never waits on it. The final record is held until the ring
-writer takes it, and ``BUSY`` clears then.
+records unit takes every bin result, also with bin records off, and waits
+only while its record waits for the ring. The stream starts a bin only while
+at most six bins are started and not taken, and the last bin only while at
+most four are, so every finished result has a place in the five-entry result
+queue. While the search path drains after an abort or restart, the records
+unit takes and drops every bin result and the summary. The final record is
+held until the ring writer takes it, and ``BUSY`` clears then.
 
 7 Measurement and time
 ======================

@@ -3244,6 +3244,8 @@ else 0. The summary record follows the last bin record. It holds the Doppler
 index, ``c_p``, ``P``, ``S``, ``F`` and ``E_b`` of the best bin, with status
 3 when any bin of the job was marked saturated, else 0. An abort (section
 10.7) and a refused slot (section 10.4) set their own statuses instead.
+A full or disabled acquisition ring holds the search (section 7.1), and
+every bin keeps its record however long the ring is held.
 
 10.6 Snapshot transfers
 -----------------------
