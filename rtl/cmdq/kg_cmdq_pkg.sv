@@ -103,6 +103,15 @@ package kg_cmdq_pkg;
   // Entry checks
   // ==========================================================================
 
+  // Epochs count modulo 2^32, so one precedes another when their 32-bit
+  // difference is negative
+  function automatic logic epoch_before(input logic [EPOCH_W-1:0] epoch,
+                                        input logic [EPOCH_W-1:0] reference);
+    logic [EPOCH_W-1:0] difference;
+    difference = epoch - reference;
+    return difference[EPOCH_W-1];
+  endfunction
+
   function automatic logic tap_out_of_range(input logic [TAP_OFFSET_W-1:0] offset);
     return $signed(offset) < TAP_LOW || $signed(offset) > TAP_HIGH;
   endfunction

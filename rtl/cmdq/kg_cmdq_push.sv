@@ -99,8 +99,8 @@ module kg_cmdq_push
       end
 
       if (compare) begin
-        below_last_q       <= command_q.epoch < channel_record.last_epoch;
-        not_after_staged_q <= command_q.epoch <= channel_record.staged_epoch;
+        below_last_q       <= epoch_before(command_q.epoch, channel_record.last_epoch);
+        not_after_staged_q <= !epoch_before(channel_record.staged_epoch, command_q.epoch);
       end
 
       if (decide) begin

@@ -290,7 +290,7 @@ module kg_cmdq_sequencer
         end
 
         ST_WALK_COMPARE: begin
-          entry_before_q <= entry_rdata.epoch < target_q;
+          entry_before_q <= epoch_before(entry_rdata.epoch, target_q);
           entry_at_q     <= entry_rdata.epoch == target_q;
           state_q        <= ST_WALK_EVAL;
         end
