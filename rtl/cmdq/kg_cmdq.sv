@@ -29,7 +29,6 @@ module kg_cmdq
   localparam int LEVEL_W = ENTRY_W + 1;
   localparam int CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
   localparam int STARTS_OUTSTANDING = 4;
-  localparam int RECORD_SLOTS = 2;
 
   if (NUM_CHANNELS < 2 || NUM_CHANNELS > CHANNELS_MAX) begin : gen_channel_check
     $error("kg_cmdq: NUM_CHANNELS must be 2 to %0d", CHANNELS_MAX);
@@ -77,7 +76,6 @@ module kg_cmdq
   // Port registers
   logic                          push_ready_q;
   logic                          request_ready_q;
-  logic                          stage_valid_q;
   logic                          start_valid_q;
   channel_index_t                start_channel_q;
   logic            [INDEX_W-1:0] start_sample_q;
@@ -90,6 +88,7 @@ module kg_cmdq
   logic                          start_fifo_ready;
   logic                          result_ready;
   logic                          emit_valid;
+  logic                          record_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -232,30 +231,47 @@ module kg_cmdq
   );
 
   // ==========================================================================
-  // Status records
+  // Status records and stage answers
   // ==========================================================================
 
-  logic                              emit_room;
-  logic [$clog2(RECORD_SLOTS+1)-1:0] record_count;
+  logic           [LEVEL_W-1:0] record_count;
+  logic           [LEVEL_W-1:0] queue_level;
+  logic                         answer_load;
+  logic                         answer_pending;
+  logic                         stage_valid_q;
+  channel_index_t               stage_channel_q;
+
+  // A command counts in the level from its push until its status record
+  // leaves, whether it is queued or failed its entry checks
+  assign queue_level = used + record_count;
+  assign record_room = record_count != LEVEL_W'(ENTRIES);
+  assign answer_load = state_q == ST_FINISH && operation_q == OP_STAGE;
 
   kg_cmdq_status #(
-      .SLOTS(RECORD_SLOTS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SLOTS       (ENTRIES)
   ) status (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .state_q       (state_q),
-      .push_record_q (push_record_q),
-      .command_q     (command_q),
-      .push_status_q (push_status_q),
-      .bad_channel_q (bad_channel_q),
-      .entry_rdata   (entry_rdata),
-      .pop_status_q  (pop_status_q),
-      .channel_q     (CHANNEL_W'(channel_q)),
-      .band_q        (band_q),
-      .entry_before_q(entry_before_q),
-      .emit_valid    (emit_valid),
-      .count         (record_count),
-      .records       (records)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .state_q         (state_q),
+      .push_record_q   (push_record_q),
+      .command_q       (command_q),
+      .push_status_q   (push_status_q),
+      .bad_channel_q   (bad_channel_q),
+      .entry_rdata     (entry_rdata),
+      .pop_status_q    (pop_status_q),
+      .channel_q       (CHANNEL_W'(channel_q)),
+      .band_q          (band_q),
+      .entry_before_q  (entry_before_q),
+      .emit_valid      (emit_valid),
+      .count           (record_count),
+      .records         (records),
+      .answer_load     (answer_load),
+      .answer_channel  (channel_q),
+      .stage_ready     (stage.stage_ready),
+      .answer_pending_q(answer_pending),
+      .stage_valid_q   (stage_valid_q),
+      .stage_channel_q (stage_channel_q)
   );
 
   // ==========================================================================
@@ -269,15 +285,15 @@ module kg_cmdq
   turn_e grant;
   logic  grant_valid;
   logic  pop_more;
-  logic  push_go;
-  logic  emit_go;
-  logic  finish_go;
   logic  finish_write;
 
+  // A stage request or a START presentation waits while a stage answer is
+  // held, so the scheduler sees them in the order the operations ran.
   assign result_waiting = result_count != '0 || stage.start_done;
-  assign want_stage = stage.req_valid;
+  assign want_stage = stage.req_valid && !answer_pending;
   assign want_push = command.req_valid;
-  assign want_present = start_count != '0 && !start_valid_q && presented_count != ($clog2(
+  assign want_present = start_count != '0 && !start_valid_q && !answer_pending &&
+      presented_count != ($clog2(
       STARTS_OUTSTANDING + 1
   ))'(STARTS_OUTSTANDING);
 
@@ -308,12 +324,7 @@ module kg_cmdq
   end
 
   assign pop_more = list_nonempty_q && (pop_mode_q != POP_STAGED || head_staged);
-  assign emit_room = record_count != ($clog2(RECORD_SLOTS + 1))'(RECORD_SLOTS);
-  assign push_go = !push_record_q || emit_room;
-  assign emit_go = emit_room;
-  assign finish_go = operation_q != OP_STAGE || record_count == '0;
-  assign finish_write = state_q == ST_FINISH && finish_go &&
-      (operation_q == OP_RESULT || channel_active_q);
+  assign finish_write = state_q == ST_FINISH && (operation_q == OP_RESULT || channel_active_q);
 
   assign start_push = state_q == ST_PUSH_APPLY && push_queue_q && push_is_start_q;
   assign start_pop = state_q == ST_IDLE && !result_waiting && grant_valid && grant == TURN_PRESENT;
@@ -329,10 +340,10 @@ module kg_cmdq
   always_comb begin
     entry_release = 1'b0;
     release_index = list_q.head;
-    if (state_q == ST_POP_EMIT && emit_go) begin
+    if (state_q == ST_POP_EMIT) begin
       entry_release = 1'b1;
     end
-    if (state_q == ST_WALK_EVAL && entry_before_q && emit_go) begin
+    if (state_q == ST_WALK_EVAL && entry_before_q) begin
       entry_release = 1'b1;
     end
   end
@@ -372,7 +383,7 @@ module kg_cmdq
   always_comb begin
     channel_wr_en   = 1'b0;
     channel_wr_data = list_q;
-    if (state_q == ST_PUSH_APPLY && push_go && push_accept_q) begin
+    if (state_q == ST_PUSH_APPLY && push_accept_q) begin
       channel_wr_en              = 1'b1;
       channel_wr_data.last_epoch = command_q.epoch;
       if (push_queue_q) begin
@@ -433,9 +444,9 @@ module kg_cmdq
       .lookup         (state_q == ST_PUSH_LOOKUP),
       .compare        (state_q == ST_PUSH_COMPARE),
       .decide         (state_q == ST_PUSH_DECIDE),
-      .apply          (state_q == ST_PUSH_APPLY && push_go),
+      .apply          (state_q == ST_PUSH_APPLY),
       .request        (command.req_command),
-      .used           (used),
+      .level          (queue_level),
       .band           (channel_band[channel_q]),
       .channel_record (channel_record),
       .channel_busy   (channel_busy_q),
@@ -473,7 +484,6 @@ module kg_cmdq
       .request_kind         (stage.req_kind),
       .request_channel      (stage.req_channel),
       .request_epoch        (stage.req_epoch),
-      .stage_ready          (stage.stage_ready),
       .busy_q               (busy_q),
       .active_q             (active_q),
       .staged_known_q       (staged_known_q),
@@ -484,9 +494,6 @@ module kg_cmdq
       .head_next            (head_next),
       .walk_next            (walk_next),
       .pop_more             (pop_more),
-      .push_go              (push_go),
-      .emit_go              (emit_go),
-      .finish_go            (finish_go),
       .state_q              (state_q),
       .operation_q          (operation_q),
       .pop_mode_q           (pop_mode_q),
@@ -511,7 +518,6 @@ module kg_cmdq
       .update_q             (update_q),
       .push_ready_q         (push_ready_q),
       .request_ready_q      (request_ready_q),
-      .stage_valid_q        (stage_valid_q),
       .start_valid_q        (start_valid_q),
       .start_channel_q      (start_channel_q),
       .start_sample_q       (start_sample_q),
@@ -530,13 +536,13 @@ module kg_cmdq
 
   assign stage.req_ready     = rst_n && request_ready_q;
   assign stage.stage_valid   = rst_n && stage_valid_q;
-  assign stage.stage_channel = CHANNEL_W'(channel_q);
+  assign stage.stage_channel = CHANNEL_W'(stage_channel_q);
   assign stage.stage_update  = update_q;
   assign stage.start_valid   = rst_n && start_valid_q;
   assign stage.start_channel = CHANNEL_W'(start_channel_q);
   assign stage.start_sample  = start_sample_q;
   assign stage.start_epoch   = start_epoch_q;
 
-  assign level               = used;
+  assign level               = queue_level;
 
 endmodule

@@ -44,7 +44,7 @@ bind kg_cmdq kg_cmdq_checker #(
     .start_fifo_ready     (start_fifo_ready),
     .result_ready         (result_ready),
     .emit_valid           (emit_valid),
-    .emit_ready           (emit_room),
+    .emit_ready           (record_room),
     .start_queued         (stage.start_queued),
     .state_q              (state_q),
     .operation_q          (operation_q),
@@ -88,6 +88,30 @@ bind kg_cmdq kg_cmdq_checker #(
     .presented_channel    (presented_channel),
     .result_ok            (result_ok),
     .record_count         (record_count),
+    .answer_load          (answer_load),
+    .answer_pending       (answer_pending),
     .channel_record       (channel_record),
     .entry_rdata          (entry_rdata)
+);
+
+bind kg_cmdq_record_fifo kg_cmdq_record_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) record_fifo_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_valid      (wr_valid),
+    .wr_data       (wr_data),
+    .rd_valid      (rd_valid),
+    .rd_ready      (rd_ready),
+    .rd_data       (rd_data),
+    .count         (count),
+    .bypass        (bypass),
+    .ram_write     (ram_write),
+    .ram_read      (ram_read),
+    .out_write     (out_write),
+    .out_ready     (out_ready),
+    .out_count     (out_count),
+    .stored_q      (stored_q),
+    .read_pending_q(read_pending_q)
 );

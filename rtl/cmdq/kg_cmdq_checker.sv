@@ -8,7 +8,7 @@ module kg_cmdq_checker
 #(
     parameter  int NUM_CHANNELS       = 128,
     localparam int STARTS_OUTSTANDING = 4,
-    localparam int RECORD_SLOTS       = 2
+    localparam int RECORD_COUNT_W     = $clog2(CMD_QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -98,7 +98,9 @@ module kg_cmdq_checker
     input logic            [        $clog2(NUM_CHANNELS)-1:0] start_pending_channel,
     input logic            [        $clog2(NUM_CHANNELS)-1:0] presented_channel,
     input logic                                               result_ok,
-    input logic            [      $clog2(RECORD_SLOTS+1)-1:0] record_count,
+    input logic            [              RECORD_COUNT_W-1:0] record_count,
+    input logic                                               answer_load,
+    input logic                                               answer_pending,
     input channel_record_t                                    channel_record,
     input entry_word_t                                        entry_rdata
 );
@@ -166,9 +168,11 @@ module kg_cmdq_checker
     end
   end
 
+  // The level also counts the status records still waiting in the queue
   a_entries_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_entries + owned_total == (ENTRY_W + 1)'(ENTRIES) && level == owned_total);
+      free_entries + owned_total == (ENTRY_W + 1)'(ENTRIES)
+      && level == owned_total + record_count && level <= 9'(ENTRIES));
 
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) entry_take |-> !owned[free_head]);
@@ -202,6 +206,7 @@ module kg_cmdq_checker
   // ==========================================================================
 
   logic pushes_open;
+  logic full_at_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +218,16 @@ module kg_cmdq_checker
     end
   end
 
+  // Records can leave between a push and its response, so the full test is
+  // judged on the level in the cycle the push was accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_at_push <= 1'b0;
+    end else if (push_accept) begin
+      full_at_push <= level == 9'(ENTRIES);
+    end
+  end
+
   a_response_once :
   assert property (@(posedge clk) disable iff (!rst_n) command_rsp_valid |-> pushes_open);
 
@@ -221,7 +236,11 @@ module kg_cmdq_checker
 
   a_refused_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      command_rsp_valid && command_rsp_refused |-> level == 9'(ENTRIES));
+      command_rsp_valid |-> command_rsp_refused == full_at_push);
+
+  // A push is answered in a fixed time, whatever the record sink does
+  a_response_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> ##5 command_rsp_valid);
 
   a_push_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,8 +291,52 @@ module kg_cmdq_checker
       stage_valid && (open_kind == STAGE_FINAL || open_kind == STAGE_RETIRE)
       |-> !stage_update.valid);
 
+  // Records emitted before a stage operation ends are taken before its
+  // answer. The counts wrap together, so their difference is exact.
+  logic [ORDINAL_W-1:0] records_emitted;
+  logic [ORDINAL_W-1:0] records_taken;
+  logic [ORDINAL_W-1:0] records_before_answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records_emitted <= '0;
+      records_taken   <= '0;
+    end else begin
+      if (emit_valid) begin
+        records_emitted <= records_emitted + 1'b1;
+      end
+      if (records_valid && records_ready) begin
+        records_taken <= records_taken + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_load) begin
+      records_before_answer <= records_emitted;
+    end
+  end
+
+  logic [ORDINAL_W-1:0] taken_since_answer;
+
+  assign taken_since_answer = records_taken - records_before_answer;
+
   a_stage_after_records :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> !records_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> !taken_since_answer[ORDINAL_W-1]);
+
+  a_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count == RECORD_COUNT_W'(records_emitted - records_taken));
+
+  // One stage answer at a time, and nothing else on the stage port meanwhile
+  a_answer_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_load |-> !answer_pending && !stage_valid);
+
+  a_answer_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_pending |-> !stage_req_ready && state_q != ST_PRESENT_LOAD);
 
   a_positioned_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -357,8 +420,9 @@ module kg_cmdq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       records_valid |-> records_data[3:0] == REC_COMMAND);
 
+  // The level bounds the waiting records, so an emitted record always has room
   a_emit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ready |=> emit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> emit_ready);
 
   // Quiet in reset
   a_quiet_in_reset :
@@ -542,7 +606,7 @@ module kg_cmdq_checker
       stage_accept && open_kind == STAGE_RETIRE && retire_released_q);
 
   c_record_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) emit_valid && !emit_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) records_valid && !records_ready);
 
   c_request_and_push :
   cover property (@(posedge clk) disable iff (!rst_n) stage_req_valid && command_req_valid);

@@ -77,8 +77,7 @@ package kg_cmdq_pkg;
     ST_WALK_EVAL,
     ST_PRESENT_READ,
     ST_PRESENT_LOAD,
-    ST_FINISH,
-    ST_STAGE_OUT
+    ST_FINISH
   } state_e;
 
   typedef enum logic [1:0] {

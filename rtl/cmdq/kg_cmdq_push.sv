@@ -19,7 +19,7 @@ module kg_cmdq_push
     input logic apply,
 
     input command_t                     request,
-    input logic            [ ENTRY_W:0] used,
+    input logic            [ ENTRY_W:0] level,
     input logic            [BAND_W-1:0] band,
     input channel_record_t              channel_record,
     input logic                         channel_busy,
@@ -73,7 +73,10 @@ module kg_cmdq_push
       push_accept_q      <= 1'b0;
       push_status_q      <= STATUS_APPLIED;
     end else begin
+      // The full test takes the level in the cycle the push is accepted,
+      // because status records can leave the queue at any time after it.
       if (accept) begin
+        full_q <= level == FULL_LEVEL;
         command_q <= '{
             payload_high: request.payload_high,
             payload_low: request.payload_low,
@@ -86,7 +89,6 @@ module kg_cmdq_push
       end
 
       if (lookup) begin
-        full_q <= used == FULL_LEVEL;
         bad_channel_q <= {1'b0, command_channel_q} >= CHANNEL_LIMIT;
         push_is_start_q <= command_q.opcode == CMD_START;
         bad_field_q <= field_error(

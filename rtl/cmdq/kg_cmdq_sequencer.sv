@@ -26,7 +26,6 @@ module kg_cmdq_sequencer
     input stage_request_e                            request_kind,
     input logic           [           CHANNEL_W-1:0] request_channel,
     input logic           [             EPOCH_W-1:0] request_epoch,
-    input logic                                      stage_ready,
 
     // Channel flags, records and list entries
     input logic            [NUM_CHANNELS-1:0]             busy_q,
@@ -44,9 +43,6 @@ module kg_cmdq_sequencer
 
     // Step conditions
     input logic pop_more,
-    input logic push_go,
-    input logic emit_go,
-    input logic finish_go,
 
     // Operation state
     output state_e                                     state_q,
@@ -75,7 +71,6 @@ module kg_cmdq_sequencer
     // Port registers
     output logic                            push_ready_q,
     output logic                            request_ready_q,
-    output logic                            stage_valid_q,
     output logic                            start_valid_q,
     output logic [$clog2(NUM_CHANNELS)-1:0] start_channel_q,
     output logic [             INDEX_W-1:0] start_sample_q,
@@ -88,10 +83,11 @@ module kg_cmdq_sequencer
 
   typedef logic [CHANNEL_ADDR_W-1:0] channel_index_t;
 
-  // Operations run one at a time. A push is answered six cycles after its
-  // grant. A stage write follows its grant by at most seven cycles, plus two
-  // for each command reported APPLIED or STOPPED and three for each command
-  // the walk visits, while the record sink takes a record a cycle.
+  // Operations run one at a time and never wait for the record sink. A push
+  // is answered six cycles after its grant. A stage operation ends at most
+  // six cycles after its grant, plus two for each command reported APPLIED
+  // or STOPPED and three for each command the walk visits, and its answer
+  // then waits outside the sequencer for the records before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q            <= ST_IDLE;
@@ -118,7 +114,6 @@ module kg_cmdq_sequencer
       update_q           <= '0;
       push_ready_q       <= 1'b0;
       request_ready_q    <= 1'b0;
-      stage_valid_q      <= 1'b0;
       start_valid_q      <= 1'b0;
       start_channel_q    <= '0;
       start_sample_q     <= '0;
@@ -184,9 +179,7 @@ module kg_cmdq_sequencer
         end
 
         ST_PUSH_APPLY: begin
-          if (push_go) begin
-            state_q <= ST_IDLE;
-          end
+          state_q <= ST_IDLE;
         end
 
         // Stage request
@@ -208,7 +201,10 @@ module kg_cmdq_sequencer
           list_nonempty_q <= nonempty_q[channel_q];
           band_q <= channel_band[channel_q];
           target_q <= (request_q == STAGE_APPLIED) ? request_epoch_q + 1'b1 : request_epoch_q;
-          update_q <= '0;
+          // The update of the last stage operation is held until its answer is taken
+          if (operation_q == OP_STAGE) begin
+            update_q <= '0;
+          end
           state_q <= ST_CHANNEL_LOAD;
         end
 
@@ -262,20 +258,18 @@ module kg_cmdq_sequencer
         end
 
         ST_POP_EMIT: begin
-          if (emit_go) begin
-            if (list_q.head == list_q.tail) begin
-              list_nonempty_q <= 1'b0;
+          if (list_q.head == list_q.tail) begin
+            list_nonempty_q <= 1'b0;
+          end else begin
+            list_q.head <= head_next;
+          end
+          state_q <= ST_POP_READ;
+          if (pop_mode_q == POP_ONE) begin
+            if (start_ok_q) begin
+              state_q <= ST_FINISH;
             end else begin
-              list_q.head <= head_next;
-            end
-            state_q <= ST_POP_READ;
-            if (pop_mode_q == POP_ONE) begin
-              if (start_ok_q) begin
-                state_q <= ST_FINISH;
-              end else begin
-                pop_mode_q   <= POP_ALL;
-                pop_status_q <= STATUS_STOPPED;
-              end
+              pop_mode_q   <= POP_ALL;
+              pop_status_q <= STATUS_STOPPED;
             end
           end
         end
@@ -297,15 +291,13 @@ module kg_cmdq_sequencer
 
         ST_WALK_EVAL: begin
           if (entry_before_q) begin
-            if (emit_go) begin
-              if (list_q.head == list_q.tail) begin
-                list_nonempty_q <= 1'b0;
-              end else begin
-                list_q.head <= head_next;
-                walk_q      <= head_next;
-              end
-              state_q <= ST_WALK_READ;
+            if (list_q.head == list_q.tail) begin
+              list_nonempty_q <= 1'b0;
+            end else begin
+              list_q.head <= head_next;
+              walk_q      <= head_next;
             end
+            state_q <= ST_WALK_READ;
           end else if (entry_at_q) begin
             update_q <= merge_command(
                 update_q,
@@ -339,23 +331,9 @@ module kg_cmdq_sequencer
           state_q         <= ST_IDLE;
         end
 
-        // Write back, then answer a stage request
+        // Write back, and hand a stage answer on
         ST_FINISH: begin
-          if (finish_go) begin
-            if (operation_q == OP_STAGE) begin
-              stage_valid_q <= 1'b1;
-              state_q       <= ST_STAGE_OUT;
-            end else begin
-              state_q <= ST_IDLE;
-            end
-          end
-        end
-
-        ST_STAGE_OUT: begin
-          if (stage_ready) begin
-            stage_valid_q <= 1'b0;
-            state_q       <= ST_IDLE;
-          end
+          state_q <= ST_IDLE;
         end
 
         default: state_q <= ST_IDLE;

@@ -1,12 +1,14 @@
 // ============================================================================
-// kg_cmdq_status.sv : command status records
+// kg_cmdq_status.sv : command status records and stage answers
 // ============================================================================
 
 module kg_cmdq_status
   import kg_pkg::*;
   import kg_cmdq_pkg::*;
 #(
-    parameter int SLOTS = 2
+    parameter  int NUM_CHANNELS   = 128,
+    parameter  int SLOTS          = 256,
+    localparam int RECORD_COUNT_W = $clog2(SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,10 +25,18 @@ module kg_cmdq_status
     input logic            [   BAND_W-1:0] band_q,
     input logic                            entry_before_q,
 
-    output logic                       emit_valid,
-    output logic [$clog2(SLOTS+1)-1:0] count,
+    output logic                      emit_valid,
+    output logic [RECORD_COUNT_W-1:0] count,
 
-    kg_if_record.source records
+    kg_if_record.source records,
+
+    // Stage answer, given once the records before it have been taken
+    input  logic                            answer_load,
+    input  logic [$clog2(NUM_CHANNELS)-1:0] answer_channel,
+    input  logic                            stage_ready,
+    output logic                            answer_pending_q,
+    output logic                            stage_valid_q,
+    output logic [$clog2(NUM_CHANNELS)-1:0] stage_channel_q
 );
 
   status_record_t emit_record;
@@ -67,20 +77,15 @@ module kg_cmdq_status
     endcase
   end
 
-  // The queue checks the count before it emits, so the write side never
-  // sees a full FIFO.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic emit_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kg_fifo #(
+  // Every waiting record counts in the queue level, which the full test
+  // holds at SLOTS, so the FIFO always has room for an emitted record.
+  kg_cmdq_record_fifo #(
       .WIDTH($bits(status_record_t)),
       .DEPTH(SLOTS)
   ) record_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .wr_valid(emit_valid),
-      .wr_ready(emit_ready),
       .wr_data (emit_record),
       .rd_valid(records.valid),
       .rd_ready(records.ready),
@@ -89,7 +94,43 @@ module kg_cmdq_status
   );
 
   // The storage is not reset, so an empty FIFO reads as zero
-  assign out_record = (count != '0) ? fifo_record : '0;
+  assign out_record = records.valid ? fifo_record : '0;
+
+  // ==========================================================================
+  // Stage answer
+  // ==========================================================================
+
+  // The answer waits for the records emitted before it, so a command's
+  // APPLIED or STOPPED record leaves ahead of anything the scheduler does
+  // after the answer. Records emitted after it do not hold it.
+  logic                      taken;
+  logic [RECORD_COUNT_W-1:0] ahead_q;
+  logic [RECORD_COUNT_W-1:0] ahead_at_load;
+
+  assign taken         = records.valid && records.ready;
+  assign ahead_at_load = count - RECORD_COUNT_W'(taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_pending_q <= 1'b0;
+      stage_valid_q    <= 1'b0;
+      stage_channel_q  <= '0;
+      ahead_q          <= '0;
+    end else if (answer_load) begin
+      answer_pending_q <= 1'b1;
+      stage_valid_q    <= ahead_at_load == '0;
+      stage_channel_q  <= answer_channel;
+      ahead_q          <= ahead_at_load;
+    end else if (stage_valid_q) begin
+      if (stage_ready) begin
+        answer_pending_q <= 1'b0;
+        stage_valid_q    <= 1'b0;
+      end
+    end else if (answer_pending_q && taken) begin
+      ahead_q       <= ahead_q - 1'b1;
+      stage_valid_q <= ahead_q == RECORD_COUNT_W'(1);
+    end
+  end
 
   command_record_t status_record;
 
