@@ -17,6 +17,11 @@ module tb_cmdq #(
   localparam int ERRORS_SHOWN = 30;
   localparam int QUIET_CYCLES = 40;
   localparam int FILL_REFUSALS = 4;
+  localparam int RESPONSE_CYCLES = 8;
+  localparam int ACCEPT_CYCLES = 400;
+  localparam int HELD_PUSHES = 300;
+  localparam int HELD_CYCLES = 3000;
+  localparam int STEP_CYCLES = 2000;
 
   localparam logic [31:0] RATE_MAX = 32'h8000_0000;
   localparam logic [31:0] RATE_MAX_G1 = 32'h4000_0000;
@@ -112,7 +117,8 @@ module tb_cmdq #(
     PUSH_OFF,
     PUSH_MIX,
     PUSH_FILL,
-    PUSH_START_ALL
+    PUSH_START_ALL,
+    PUSH_SCRIPT
   } push_mode_e;
 
   typedef enum int {
@@ -124,6 +130,10 @@ module tb_cmdq #(
   push_mode_e  push_mode = PUSH_OFF;
   sched_mode_e sched_mode = SCHED_RUN;
   int          record_stall_percent = 30;
+  bit          starts_always_ok = 0;
+  bit          back_to_back = 0;
+  bit          accept_bounded = 0;
+  command_t    script[$];
 
   // Coverage counts
   int          status_seen               [16];
@@ -196,7 +206,24 @@ module tb_cmdq #(
   // Outstanding operations at the ports
   bit                      push_open = 0;
   bit                      request_open = 0;
-  bit                      result_since_push = 0;
+  longint                  push_accept_cycle = 0;
+  longint                  push_offer_cycle = 0;
+
+  // Epochs count modulo 2^32: one precedes another when the 32-bit
+  // difference is negative
+  function automatic bit epoch_before(input logic [31:0] epoch, input logic [31:0] reference);
+    logic [31:0] difference = epoch - reference;
+    return difference[31];
+  endfunction
+
+  function automatic int distance(input logic [31:0] epoch, input logic [31:0] reference);
+    return int'($signed(epoch - reference));
+  endfunction
+
+  // Commands count in the level until their status record is taken
+  function automatic int ref_level();
+    return ref_used + expected_records.size();
+  endfunction
 
   function automatic int band_of(input int channel);
     int band = int'(channel_band[channel]);
@@ -258,7 +285,7 @@ module tb_cmdq #(
     int channel = int'(c.channel);
     int opcode = int'(c.opcode);
     queued_t entry;
-    if (ref_used == ENTRIES) begin
+    if (ref_level() == ENTRIES) begin
       expected_refused.push_back(1'b1);
       ref_refused++;
       refusals_seen++;
@@ -279,7 +306,7 @@ module tb_cmdq #(
         return;
       end
       if (ref_list[channel].size() != 0) fail($sformatf("idle channel %0d has entries", channel));
-      if (ref_has_history[channel] && c.epoch < ref_history_last[channel]) order_restarts++;
+      if (ref_has_history[channel] && epoch_before(c.epoch, ref_history_last[channel])) order_restarts++;
       ref_busy[channel] = 1;
       ref_known[channel] = 0;
       ref_last[channel] = c.epoch;
@@ -293,7 +320,7 @@ module tb_cmdq #(
       expected_queued.push_back(channel);
       return;
     end
-    if (!ref_busy[channel] || c.epoch < ref_last[channel]) begin
+    if (!ref_busy[channel] || epoch_before(c.epoch, ref_last[channel])) begin
       add_record(channel, band_of(channel), STATUS_OUT_OF_ORDER, c, 0, 0);
       return;
     end
@@ -303,9 +330,9 @@ module tb_cmdq #(
     accepted_total++;
     // Epoch of the newest sample correlated: one below the start epoch before the start
     entry.never_late = (sched_active[channel] || ref_active[channel]) ?
-        (longint'(c.epoch) >= longint'(sched_epoch[channel]) + 2) :
-        (longint'(c.epoch) >= longint'(ref_list[channel][0].cmd.epoch) + 1);
-    if (ref_known[channel] && c.epoch <= ref_staged_epoch[channel]) begin
+        (distance(c.epoch, sched_epoch[channel]) >= 2) :
+        (distance(c.epoch, ref_list[channel][0].cmd.epoch) >= 1);
+    if (ref_known[channel] && !epoch_before(ref_staged_epoch[channel], c.epoch)) begin
       add_record(channel, band_of(channel), STATUS_LATE, c, entry.never_late, 1);
       return;
     end
@@ -322,7 +349,7 @@ module tb_cmdq #(
     ref_staged[channel] = 0;
     while (index < ref_list[channel].size()) begin
       command_t c = ref_list[channel][index].cmd;
-      if (c.epoch < target) begin
+      if (epoch_before(c.epoch, target)) begin
         if (index != 0) fail("late command behind a staged one");
         late_at_staging++;
         retire_head(channel, STATUS_LATE);
@@ -471,9 +498,10 @@ module tb_cmdq #(
       // Records and answers in flight are lost with the reset
     end else begin
       if (command.req_valid && command.req_ready) begin
-        if (push_open || request_open) fail("push accepted while another operation is open");
+        // A stage answer can wait for its records while pushes go on
+        if (push_open) fail("push accepted while another push is open");
         push_open = 1;
-        result_since_push = 0;
+        push_accept_cycle = cycle;
         ref_push(command.req_command);
       end
 
@@ -485,7 +513,6 @@ module tb_cmdq #(
       end
 
       if (stage.start_done) begin
-        result_since_push = 1;
         ref_result(done_channel, stage.start_ok);
       end
 
@@ -517,8 +544,8 @@ module tb_cmdq #(
           if (command.rsp_refused !== expected_refusal) begin
             fail($sformatf("rsp_refused %0b, expected %0b", command.rsp_refused, expected_refusal));
           end
-          if (!result_since_push && level !== 9'(ref_used)) begin
-            fail($sformatf("level %0d after a push, expected %0d", level, ref_used));
+          if (level !== 9'(ref_level())) begin
+            fail($sformatf("level %0d after a push, expected %0d", level, ref_level()));
           end
           if (refused !== 32'(ref_refused)) begin
             fail($sformatf("refused %0d, expected %0d", refused, ref_refused));
@@ -599,6 +626,18 @@ module tb_cmdq #(
       end
 
       if (level == 9'(ENTRIES)) full_seen++;
+
+      // Every push is answered in a bounded time, whatever the record sink does
+      if (push_open && cycle - push_accept_cycle > RESPONSE_CYCLES) begin
+        fail($sformatf("push accepted at cycle %0d not answered", push_accept_cycle));
+        $fatal(1, "push not answered");
+      end
+      if (!(push_valid && !command.req_ready)) begin
+        push_offer_cycle = cycle;
+      end else if (accept_bounded && cycle - push_offer_cycle > ACCEPT_CYCLES) begin
+        fail($sformatf("push offered at cycle %0d not accepted", push_offer_cycle));
+        $fatal(1, "push not accepted");
+      end
     end
   end
 
@@ -688,7 +727,7 @@ module tb_cmdq #(
       end
       if (presented.size() != 0 && presented[0].due <= cycle) begin
         automatic presented_t p = presented.pop_front();
-        automatic bit ok = $urandom_range(99) >= 8;
+        automatic bit ok = starts_always_ok || $urandom_range(99) >= 8;
         start_done   <= 1'b1;
         start_ok     <= ok;
         done_channel <= p.channel;
@@ -898,13 +937,14 @@ module tb_cmdq #(
         push_valid  <= 1'b0;
         first_access_armed <= 1'b0;
         pushes_done <= pushes_done + 1;
-        push_gap    <= $urandom_range(99) < 30 ? 0 : $urandom_range(12);
-      end else if (!push_valid && !push_open && push_mode != PUSH_OFF) begin
+        push_gap    <= (back_to_back || $urandom_range(99) < 30) ? 0 : $urandom_range(12);
+      end else if (!push_valid && !push_open && push_mode != PUSH_OFF &&
+                   (push_mode != PUSH_SCRIPT || script.size() != 0)) begin
         if (push_gap > 0) begin
           push_gap <= push_gap - 1;
         end else begin
           push_valid   <= 1'b1;
-          push_command <= make_command(push_mode);
+          push_command <= (push_mode == PUSH_SCRIPT) ? script.pop_front() : make_command(push_mode);
         end
       end
     end
@@ -934,8 +974,8 @@ module tb_cmdq #(
            presented.size() != 0 || stage.start_valid || expected_starts.size() != 0)
       @(posedge clk);
     wait_cycles(QUIET_CYCLES);
-    if (level !== 9'(ref_used))
-      fail($sformatf("%s: level %0d, expected %0d", where, level, ref_used));
+    if (level !== 9'(ref_level()))
+      fail($sformatf("%s: level %0d, expected %0d", where, level, ref_level()));
     if (refused !== 32'(ref_refused)) begin
       fail($sformatf("%s: refused %0d, expected %0d", where, refused, ref_refused));
     end
@@ -1000,21 +1040,174 @@ module tb_cmdq #(
     rst_n <= 1'b1;
   endtask
 
-  initial begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      channel_band[channel] = BAND_W'($urandom_range(3));
-      sched_epoch[channel]  = '0;
-      sched_active[channel] = 0;
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  function automatic command_t scripted(input command_e opcode, input int channel,
+                                        input logic [31:0] epoch, input logic [31:0] payload_low,
+                                        input logic [31:0] payload_high = '0);
+    command_t c = '0;
+    c.opcode       = opcode;
+    c.channel      = CHANNEL_W'(channel);
+    c.epoch        = epoch;
+    c.tag          = 8'($urandom);
+    c.payload_low  = payload_low;
+    c.payload_high = payload_high;
+    return c;
+  endfunction
+
+  task automatic wait_script(input string where);
+    while (script.size() != 0 || push_valid || push_open) @(posedge clk);
+    $display("tb_cmdq: cycle %0d, %s pushed, level %0d", cycle, where, level);
+  endtask
+
+  task automatic wait_answered(input int channel, input string where);
+    int waited = 0;
+    while (sched_pending[channel] && waited < STEP_CYCLES) begin
+      @(posedge clk);
+      waited++;
     end
-    ref_reset();
-    sched_reset();
+    if (sched_pending[channel]) fail($sformatf("%s: channel %0d not answered", where, channel));
+  endtask
 
-    // A START waits at the port through the reset and is offered in the first cycle after it
-    first_access_command = make_command(PUSH_START_ALL);
-    first_access_armed   = 1;
-    wait_cycles(RESET_CYCLES);
-    rst_n <= 1'b1;
+  // One boundary of a channel whose next epoch is staged, then its stop if
+  // the stage held a STOP
+  task automatic step(input int channel);
+    if (!sched_active[channel] || !sched_staged[channel]) begin
+      fail($sformatf("step of channel %0d without a stage", channel));
+      return;
+    end
+    if (sched_stop[channel]) begin
+      wish(STAGE_FINAL, channel, sched_target[channel]);
+    end else begin
+      wish(STAGE_APPLIED, channel, sched_target[channel]);
+    end
+    wait_answered(channel, "step");
+    wait_answered(channel, "retire");
+  endtask
 
+  task automatic check_status_count(input string where, input int status, input int count);
+    if (status_seen[status] != count) begin
+      fail($sformatf("%s: %0d records of status %0d, expected %0d", where, status_seen[status],
+                     status, count));
+    end
+  endtask
+
+  // Two channels start at epoch 2^32 - 2 and take commands on both sides of
+  // the wrap. Channel A applies them all and stops. Channel B misses the
+  // boundary of 2^32 - 1, so its command for that epoch is LATE in the walk,
+  // and a second one for it is LATE on entry.
+  task automatic run_epoch_wrap();
+    int          a = 5;
+    int          b = 9;
+    logic [31:0] e0 = 32'hFFFF_FFFE;
+    sched_mode       = SCHED_FREEZE;
+    starts_always_ok = 1;
+    back_to_back     = 1;
+    push_mode        = PUSH_SCRIPT;
+    for (int index = 0; index < 16; index++) status_seen[index] = 0;
+
+    script.push_back(scripted(CMD_START, a, e0, 32'd100));
+    script.push_back(scripted(CMD_START, b, e0, 32'd200));
+    wait_script("starts");
+    while (!sched_active[a] || !sched_active[b]) @(posedge clk);
+    wait_answered(a, "first stage");
+    wait_answered(b, "first stage");
+
+    script.push_back(scripted(CMD_CODE_RATE, a, 32'hFFFF_FFFF, 32'h1000_0000));
+    script.push_back(scripted(CMD_CARRIER, a, 32'h0000_0000, 32'h0000_1234));
+    script.push_back(scripted(CMD_BANDWIDTH, a, 32'h0000_0000, 32'd3));
+    script.push_back(scripted(CMD_TAP_OFFSETS, a, 32'h0000_0001, 32'h0040_FFC0, 32'h0080_FF80));
+    script.push_back(scripted(CMD_STOP, a, 32'h0000_0002, '0));
+    script.push_back(scripted(CMD_CODE_RATE, b, 32'hFFFF_FFFF, 32'h2000_0000));
+    wait_script("commands across the wrap");
+
+    // Channel B asks for epoch 0 without using the stage of 2^32 - 1
+    wish(STAGE_NEXT, b, 32'h0000_0000);
+    wait_answered(b, "missed boundary");
+    script.push_back(scripted(CMD_CARRIER, b, 32'hFFFF_FFFF, 32'h0000_0042));
+    script.push_back(scripted(CMD_SLEW, b, 32'h0000_0001, 32'h0000_0100));
+    script.push_back(scripted(CMD_STOP, b, 32'h0000_0003, '0));
+    wait_script("commands after the missed boundary");
+
+    for (int boundary = 0; boundary < 8 && (sched_active[a] || sched_active[b]); boundary++) begin
+      if (sched_active[a]) step(a);
+      if (sched_active[b]) step(b);
+    end
+    push_mode = PUSH_OFF;
+    record_stall_percent = 0;
+    quiet_check("epoch wrap");
+
+    if (sched_active[a] || sched_active[b] || ref_busy[a] || ref_busy[b]) begin
+      fail("epoch wrap: a channel was not stopped by its STOP");
+    end
+    // STARTs 2, channel A 5, channel B SLEW and STOP
+    check_status_count("epoch wrap", STATUS_APPLIED, 9);
+    check_status_count("epoch wrap", STATUS_LATE, 2);
+    check_status_count("epoch wrap", STATUS_OUT_OF_ORDER, 0);
+    check_status_count("epoch wrap", STATUS_STOPPED, 0);
+  endtask
+
+  // The record sink is held while STARTs and commands that fail their entry
+  // checks are pushed back to back, past a full queue. Every push must be
+  // answered. The records are then released and checked in order.
+  task automatic run_held_status();
+    int     started = 0;
+    int     idle_channel = NUM_CHANNELS - 1;
+    int     refusals_before;
+    longint seen_before;
+    sched_mode           = SCHED_FREEZE;
+    starts_always_ok     = 1;
+    back_to_back         = 1;
+    accept_bounded       = 1;
+    record_stall_percent = 100;
+    push_mode            = PUSH_SCRIPT;
+    refusals_before      = refusals_seen;
+    seen_before          = records_seen_total;
+    for (int index = 0; index < 16; index++) status_seen[index] = 0;
+
+    for (int index = 0; index < HELD_PUSHES; index++) begin
+      case (index % 5)
+        0: begin
+          // STARTs of idle channels, which are not presented while the
+          // stage answer after the first one waits for the sink
+          script.push_back(scripted(CMD_START, started % idle_channel, 32'(index), 32'(index)));
+          started++;
+        end
+        1: script.push_back(scripted(command_e'(9 + index % 7), index % NUM_CHANNELS, '0, '0));
+        2: script.push_back(scripted(CMD_STOP, idle_channel, 32'(index), '0));
+        3: script.push_back(scripted(CMD_START, 0, 32'(index), 32'(index)));
+        default: begin
+          if (NUM_CHANNELS < CHANNELS_MAX) begin
+            script.push_back(scripted(CMD_CARRIER, NUM_CHANNELS + index % 8, '0, '0));
+          end else begin
+            script.push_back(scripted(CMD_CODE_RATE, index % NUM_CHANNELS, '0, 32'hFFFF_FFFF));
+          end
+        end
+      endcase
+    end
+    wait_script("held pushes");
+    wait_cycles(HELD_CYCLES);
+
+    $display("tb_cmdq: cycle %0d, sink held, level %0d, %0d records waiting", cycle, level,
+             expected_records.size());
+    if (refusals_seen == refusals_before) fail("held status: the queue never filled");
+    if (level !== 9'(ENTRIES)) fail($sformatf("held status: level %0d, expected full", level));
+    if (records_seen_total != seen_before) fail("held status: a record passed the held sink");
+
+    // Release, then retire every channel
+    accept_bounded       = 0;
+    record_stall_percent = 30;
+    quiet_check("held status released");
+    stop_all("held status stopped");
+    if (status_seen[STATUS_APPLIED] == 0 || status_seen[STATUS_BAD_FIELD] == 0 ||
+        status_seen[STATUS_OUT_OF_ORDER] == 0 || status_seen[STATUS_NOT_IDLE] == 0) begin
+      fail("held status: a kind of record is missing");
+    end
+  endtask
+
+  task automatic run_random();
     // Start, then mixed traffic
     start_channels(NUM_CHANNELS);
     push_mode = PUSH_MIX;
@@ -1047,7 +1240,6 @@ module tb_cmdq #(
     fill_queue("fill after reset");
     stop_all("final stop");
 
-    // Summary
     if (accepted_total != accepted_records_seen + ref_used) begin
       fail($sformatf(
            "%0d commands accepted since the last reset, %0d status records",
@@ -1069,6 +1261,45 @@ module tb_cmdq #(
     if (ahead_checked == 0) fail("coverage: no command two epochs ahead");
     if (full_seen == 0) fail("coverage: queue never full");
     if (MID_RESET != 0 && resets_done == 0) fail("coverage: no reset");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  string case_name = "random";
+
+  initial begin
+    void'($value$plusargs("test=%s", case_name));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      channel_band[channel] = BAND_W'($urandom_range(3));
+      sched_epoch[channel]  = '0;
+      sched_active[channel] = 0;
+    end
+    ref_reset();
+    sched_reset();
+
+    // A START waits at the port through the reset and is offered in the first cycle after it
+    first_access_command = make_command(PUSH_START_ALL);
+    first_access_armed   = 1;
+    wait_cycles(RESET_CYCLES);
+    rst_n <= 1'b1;
+
+    case (case_name)
+      "epoch_wrap": begin
+        // The START of the first cycle is taken and stopped before the case
+        wait_cycles(QUIET_CYCLES);
+        stop_all("first access");
+        run_epoch_wrap();
+      end
+      "held_status": begin
+        wait_cycles(QUIET_CYCLES);
+        stop_all("first access");
+        run_held_status();
+      end
+      "random": run_random();
+      default: fail($sformatf("unknown case %s", case_name));
+    endcase
 
     $display("tb_cmdq: %0d stage writes, %0d starts, %0d refusals, %0d late at staging, %0d ahead",
              stage_writes, starts_presented, refusals_seen, late_at_staging, ahead_checked);
