@@ -295,6 +295,8 @@ table.
        ``kg_cmdq_flags``
      - Full test and entry checks, STARTs queued and presented, status
        records, per-channel flags
+   * - ``kg_cmdq_record_fifo``
+     - Status records waiting for the dump ring
    * - ``kg_sched_contexts``
      - Grouping of the context store, start sequencer and channel window
    * - ``kg_sched_context``, ``kg_sched_context_ram``
@@ -499,7 +501,12 @@ window in use.
 The command queue holds 256 entries in one RAM, linked into one list per
 channel, with a free list. A push into a full queue is refused with SLVERR
 and counted, before any other check. A command that fails a check on entry
-is rejected at once with a status record.
+is rejected with a status record. Status records wait for the dump ring in a
+FIFO of 256 records, and a record counts in the queue level until it leaves
+that FIFO, so a held dump ring fills the queue and further pushes are
+refused instead of stalling the register bus. The sequencer never waits for
+the FIFO, and a stage answer is held apart until the records emitted before
+it are taken.
 
 Before a channel is dispatched, the command queue moves each queued command
 that names the channel's next epoch into its command stage. The engine
@@ -1214,6 +1221,11 @@ table, read from the elaborated design.
      - 256 x 112
      - 28
      - 1 x ``fakeram_256x128``
+   * - Command status records
+     - ``kg_ram_1r1w``
+     - 256 x 121
+     - 30
+     - 4 x ``fakeregfile_128x64``
    * - Command queue channel table
      - ``kg_ram_1r1w``
      - 128 x 80

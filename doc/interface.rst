@@ -953,7 +953,8 @@ A START is applied when it reaches the head of the channel's queue, and its
 status is written then. STARTs are taken one at a time, in push order. Each
 waits for the code generator state of its start chip, which is stepped from
 the initial state 16 chips a core cycle, so one START can take up to about
-1,030 core cycles, and a START pushed behind others waits for theirs. The
+1,030 core cycles, and a START pushed behind others waits for theirs. While
+status records wait for the dump ring, a START can wait to be taken. The
 channel counts as active from the push (section 8.6) through this wait. The sample ``n0`` can lie in the future (the channel
 waits) or in the past within the ring's intact window. If sample ``n0`` is
 older than the intact window when the channel is first dispatched, the
@@ -1058,9 +1059,11 @@ of the epoch before the one it names and before the dump of the epoch it names.
 ----------
 
 A command is four 32-bit words written to ``CMD_WORD0`` to ``CMD_WORD3``. The
-write to ``CMD_WORD3`` pushes the command. If the queue is full, that write
-returns SLVERR, the command is not queued, no status record is written and
-``CMD_REFUSED`` increments. Otherwise the write returns OKAY. The fields are
+write to ``CMD_WORD3`` pushes the command, and it is answered whatever the
+state of the rings. If the queue is full, that write returns SLVERR, the
+command is not queued, no status record is written and ``CMD_REFUSED``
+increments. Otherwise the write returns OKAY. The queue is full when
+``CMD_LEVEL`` is 256 in the cycle the push is taken. The fields are
 given in the following table.
 
 .. list-table::
@@ -1138,7 +1141,8 @@ gives the status BAD_FIELD.
 -------------------
 
 A pushed command is checked at once, in the order of the following table. A
-command that fails is not queued and its status record is written at once.
+command that fails is not queued. Its status record is written in push order,
+and the command counts in ``CMD_LEVEL`` until then (section 5.4).
 The queue-full test of section 5.1 comes before these checks. A push to a
 full queue returns SLVERR and writes no status record, even when the command
 would fail one of these checks.
@@ -1161,7 +1165,8 @@ would fail one of these checks.
      - START for a channel that is active or has a START queued
    * - OUT_OF_ORDER
      - 3
-     - Epoch below the epoch of the channel's previous accepted command since
+     - Epoch before (section 4.4) the epoch of the channel's previous
+       accepted command since
        its last START, or any command other than START for a channel that is
        idle with no START queued
 
@@ -1208,9 +1213,12 @@ order against the channel's dumps is free.
 5.4 Queue
 ---------
 
-The queue holds 256 commands for all channels. ``CMD_LEVEL`` reads the
-number of queued commands. A command leaves the queue when its status record
-is written. Entry checks and the queue-full test use the state after every
+The queue holds 256 commands for all channels. ``CMD_LEVEL`` counts every
+command that was not refused, queued or failed, from its push until its
+status record has been passed on toward the dump ring. A held dump ring
+therefore holds at most 256 status records, and further pushes return
+SLVERR. A status record that leaves during a push's write may or may not
+count in that push's full test. Entry checks and the queue-full test use the state after every
 earlier push, so two pushes are handled in the order of their write
 responses.
 
@@ -2273,7 +2281,7 @@ The command registers are listed in the following table.
      - ``CMD_LEVEL``
      - RO
      - 0
-     - [8:0] queued commands
+     - [8:0] queued commands and status records waiting (section 5.4)
    * - 0x0414
      - ``CMD_REFUSED``
      - RO

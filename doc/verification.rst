@@ -312,6 +312,9 @@ checkers and their main properties are listed in the following table.
      - Entries conserved and released in order, refusal only when full,
        one response per push, stage answers only to requests, records held
        under backpressure
+   * - ``kg_cmdq_record_fifo_checker``
+     - Status records leave in order, room and counts kept, every push
+       answered within a bound
    * - ``kg_codemem_checker``
      - One grant per cycle and fixed read latency
    * - ``kg_corr_checker``
