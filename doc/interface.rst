@@ -2560,7 +2560,8 @@ Ring ``r`` has the registers in the following table at ``0x0900 + 0x40 r``.
      - [23:0] cycles, 0 for none
 
 Base and size are written while the ring is disabled. A write of ``RING_SIZE``
-takes the write pointer modulo the new size. The transfer registers for
+takes the write pointer modulo the new size within two core cycles. Firmware
+then writes ``RING_READ`` with a record-aligned value inside the ring. The transfer registers for
 code-memory and snapshot loads are listed in the following table.
 
 .. list-table::
@@ -3491,6 +3492,11 @@ TIC is never set while the timebase is closed, and waits.
 
 When ``TIC_NOW`` and an armed TIC fall due in the same cycle, ``TIC_NOW`` is
 set first and the armed TIC in a later cycle, moved by the spacing rule.
+TICs, ``TIC_NOW`` writes and ``TIC_NEXT_HI`` writes are handled one at a time.
+A ``TIC_NOW`` that reaches the unit while earlier ones wait or are handled is
+set or refused in its turn, at most 16 core cycles after the request before
+it. With three ``TIC_NOW`` writes already waiting, a further one is refused
+at once.
 The TICs set since the core reset are numbered from 1, modulo 256, and
 ``TIC_STATUS.NUMBER`` holds the number of the newest.
 
@@ -3545,7 +3551,7 @@ order given here. Between the sources the order is free.
 * PPS records, in edge order.
 * Timebase records, each after the completions of the TICs that its restart
   aborted. A restart that comes while the previous timebase record still
-  waits for the ring replaces that record.
+  waits for the ring replaces that record, until the ring writer takes it.
 
 A full measurement ring, or one that firmware keeps disabled outside the
 error state of section 7.1, holds back TIC records and, through them, the
