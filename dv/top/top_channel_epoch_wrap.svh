@@ -76,12 +76,14 @@ task automatic test_channel_epoch_wrap();
 
   wait_dumps(0, 3, band_cycles(L5_BAND, WRAP_EPOCHS_WATCHED * BLOCK_SAMPLES), ok);
   if (!ok) return;
-  epoch = 32'(epoch_bound(0));
+  // epoch_bound is past the epoch in progress, and one more keeps the
+  // commands clear of the c + 1 case, which may come back LATE
+  epoch = 32'(epoch_bound(0) + 1);
   fw_push_okay(0, OPCODE_CODE_RATE, 8'd4, epoch, {32'd0, WRAP_RATE});
   fw_push_okay(0, OPCODE_STOP, 8'd5, epoch + 32'd2, 64'd0);
   $display("tb_top: channel 0: rate for epoch %0d and stop at epoch %0d pushed after the wrap",
            epoch, epoch + 32'd2);
-  epoch = 32'(epoch_bound(2));
+  epoch = 32'(epoch_bound(2) + 1);
   fw_push_okay(2, OPCODE_STOP, 8'd5, epoch, 64'd0);
 
   // ==========================================================================
