@@ -168,19 +168,22 @@ module kg_sched_checker
   // Dump order
   // ==========================================================================
 
-  // Dumps of one channel leave in increasing epoch order. A channel-stop
-  // record ends the run, and the next start begins a new one.
+  // Dumps of one channel leave in increasing epoch order, compared by the
+  // sign of the 32-bit difference because epoch numbers wrap. A
+  // channel-stop record ends the run, and the next start begins a new one.
   logic [NUM_CHANNELS-1:0]              seen_q;
   logic [NUM_CHANNELS-1:0][EPOCH_W-1:0] last_epoch_q;
   logic                                 ring_taken;
   logic [             3:0]              ring_kind;
   logic [        CH_W-1:0]              ring_channel;
   logic [     EPOCH_W-1:0]              ring_epoch;
+  logic [     EPOCH_W-1:0]              epoch_step;
 
   assign ring_taken   = ring_valid && ring_ready;
   assign ring_kind    = ring_data[3:0];
   assign ring_channel = CH_W'(ring_data[12:6]);
   assign ring_epoch   = ring_data[63:32];
+  assign epoch_step   = ring_epoch - last_epoch_q[ring_channel];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,7 +200,7 @@ module kg_sched_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (ring_taken && ring_kind == REC_DUMP && seen_q[ring_channel]) |->
-      (ring_epoch > last_epoch_q[ring_channel]))
+      (epoch_step != '0 && !epoch_step[EPOCH_W-1]))
   else
     $error(
         "kg_sched_checker: dump of channel %0d epoch %0d after epoch %0d",
