@@ -169,6 +169,10 @@ module kg_sched
   assign loop_index      = CH_W'(loop_stage.channel);
   assign start_handshake = stage.start_valid && stage.start_ready;
 
+  // Resume points of blocks cut by a restart
+  logic [NUM_CHANNELS-1:0]                  resume_cut;
+  logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset;
+
   kg_sched_contexts #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) contexts_inst (
@@ -204,6 +208,8 @@ module kg_sched
       .start_blocked        (start_blocked),
       .stop_eligible        (stop_eligible),
       .stop_kind            (halt_kind_q),
+      .resume_cut           (resume_cut),
+      .resume_offset        (resume_offset),
       .slew_command_pending (slew_command_q),
       .slew_loop_pending    (slew_loop_q),
       .request_outstanding  (outstanding_q),
@@ -558,6 +564,9 @@ module kg_sched
       .wb_overrun       (wb_overrun),
       .wb_next          (wb_state.next_sample),
       .stopped          (stopped),
+      .stopped_channel  (stopped_channel),
+      .resume_cut       (resume_cut),
+      .resume_offset    (resume_offset),
       .c_index          (c_index),
       .c_pending        (c_tic_pending),
       .channel_mode     (mode_q),

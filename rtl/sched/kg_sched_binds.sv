@@ -26,5 +26,12 @@ bind kg_sched kg_sched_checker #(
     .ring_valid       (ring_valid),
     .ring_ready       (ring_ready),
     .ring_data        (ring_data),
-    .source_ready     (source_ready)
+    .source_ready     (source_ready),
+    .active           (active_q),
+    .halting          (flags_inst.halting_q),
+    .halt_kind        (halt_kind_q),
+    .held             (flags_inst.held_q),
+    .start_pending    (flags_inst.queued_q | flags_inst.starting_q),
+    .stop_at_start    (flags_inst.stop_at_start_q),
+    .resume_cut       (resume_cut)
 );

@@ -4,6 +4,7 @@
 
 module kg_sched_checker
   import kg_pkg::*;
+  import kg_sched_pkg::*;
 #(
     parameter int NUM_CHANNELS = 128,
     parameter int NUM_ENGINES  = 2
@@ -30,7 +31,15 @@ module kg_sched_checker
     input logic                           ring_ready,
     input logic [RECORD_BEATS*BEAT_W-1:0] ring_data,
 
-    input logic [NUM_ENGINES+1:0] source_ready
+    input logic [NUM_ENGINES+1:0] source_ready,
+
+    input logic  [NUM_CHANNELS-1:0] active,
+    input logic  [NUM_CHANNELS-1:0] halting,
+    input halt_e [NUM_CHANNELS-1:0] halt_kind,
+    input logic  [NUM_CHANNELS-1:0] held,
+    input logic  [NUM_CHANNELS-1:0] start_pending,
+    input logic  [NUM_CHANNELS-1:0] stop_at_start,
+    input logic  [NUM_CHANNELS-1:0] resume_cut
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
@@ -213,6 +222,31 @@ module kg_sched_checker
       (ring_valid && !ring_ready) |=> (ring_valid && $stable(
       ring_data
   )));
+
+  // ==========================================================================
+  // Restart
+  // ==========================================================================
+
+  logic [NUM_CHANNELS-1:0] timebase_halt;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      timebase_halt[channel] = halting[channel] && (halt_kind[channel] == HALT_TIMEBASE);
+    end
+  end
+
+  // After a restart no channel runs on, including one whose START was
+  // being applied
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> ((active & ~halting) == '0))
+  else $error("kg_sched_checker: channel active without a stop after a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (stop_at_start & ~start_pending) == '0)
+  else $error("kg_sched_checker: stop at start marked without a START pending");
+
+  // A resume point is kept only while its block is held or the restart
+  // that cut it is stopping the channel
+  assert property (@(posedge clk) disable iff (!rst_n) (resume_cut & ~held & ~timebase_halt) == '0)
+  else $error("kg_sched_checker: resume point of a channel neither held nor stopping at a restart");
 
   // ==========================================================================
   // Reset

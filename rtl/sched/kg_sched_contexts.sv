@@ -54,6 +54,10 @@ module kg_sched_contexts
     input logic  [NUM_CHANNELS-1:0] slew_loop_pending,
     input logic  [NUM_CHANNELS-1:0] request_outstanding,
 
+    // Resume points of blocks cut by a restart
+    input logic [NUM_CHANNELS-1:0]                  resume_cut,
+    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+
     // Sequencer state writes and stage requests
     output logic                           control_state_write,
     output logic           [CHANNEL_W-1:0] control_state_channel,
@@ -178,6 +182,8 @@ module kg_sched_contexts
       .start_blocked       (start_blocked),
       .stop_eligible       (stop_eligible),
       .stop_kind           (stop_kind),
+      .resume_cut          (resume_cut),
+      .resume_offset       (resume_offset),
       .slew_command_pending(slew_command_pending),
       .slew_loop_pending   (slew_loop_pending),
       .request_outstanding (request_outstanding),

@@ -28,6 +28,10 @@ module kg_sched_control
     input logic  [NUM_CHANNELS-1:0] slew_loop_pending,
     input logic  [NUM_CHANNELS-1:0] request_outstanding,
 
+    // Resume points of blocks cut by a restart
+    input logic [NUM_CHANNELS-1:0]                  resume_cut,
+    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+
     // Context read
     output logic                       read_valid,
     input  logic                       read_grant,
@@ -97,6 +101,7 @@ module kg_sched_control
     ST_CONFIG_DONE,
     ST_STOP_READ,
     ST_STOP_DATA,
+    ST_STOP_RESUME,
     ST_STOP_FINAL,
     ST_STOP_WAIT,
     ST_STOP_RECORD,
@@ -172,6 +177,7 @@ module kg_sched_control
   cfg_words_t                                          cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   halt_e                                               halt_q;
+  logic                                                cut_q;
   logic                                                slew_loop_q;
   logic       [       BAND_W-1:0]                      band_q;
   logic       [             31:0]                      slew_value_q;
@@ -402,7 +408,8 @@ module kg_sched_control
         ST_CONFIG_DONE: state_q <= ST_IDLE;
 
         ST_STOP_READ:   if (read_grant) state_q <= ST_STOP_DATA;
-        ST_STOP_DATA:   state_q <= (halt_q == HALT_COMMAND) ? ST_STOP_FINAL : ST_STOP_RECORD;
+        ST_STOP_DATA:   state_q <= (halt_q == HALT_COMMAND) ? ST_STOP_FINAL : ST_STOP_RESUME;
+        ST_STOP_RESUME: state_q <= ST_STOP_RECORD;
         ST_STOP_FINAL:  if (request_grant) state_q <= ST_STOP_WAIT;
         ST_STOP_WAIT: begin
           if (!request_outstanding[CH_W'(channel_q)]) begin
@@ -457,9 +464,19 @@ module kg_sched_control
       slew_start_q <= !slew_loop_q && !read_started;
     end
 
+    // A block cut by a restart after one of its dumps was taken resumes at
+    // the first sample of the next epoch. The epoch steps a cycle later, to
+    // keep the increment off the RAM output.
     if (state_q == ST_STOP_DATA) begin
       epoch_q  <= read_epoch;
       sample_q <= read_next_sample;
+      cut_q    <= resume_cut[CH_W'(channel_q)];
+      if (resume_cut[CH_W'(channel_q)]) begin
+        sample_q[BLOCK_SHIFT-1:0] <= resume_offset[CH_W'(channel_q)];
+      end
+    end
+    if (state_q == ST_STOP_RESUME && cut_q) begin
+      epoch_q <= epoch_q + 1'b1;
     end
   end
 

@@ -97,6 +97,7 @@ module kg_sched_flags
   logic [NUM_CHANNELS-1:0]            starting_q;
   logic [NUM_CHANNELS-1:0]            held_q;
   logic [NUM_CHANNELS-1:0]            loop_pending_q;
+  logic [NUM_CHANNELS-1:0]            stop_at_start_q;
   logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag_q;
 
   // The lag of a new channel is written a cycle after its start, and is
@@ -354,7 +355,8 @@ module kg_sched_flags
       band_q[started_index]         <= started_band;
       mode_q[started_index]         <= started_mode;
       outstanding_q[started_index]  <= 1'b1;
-      halting_q[started_index]      <= 1'b0;
+      halting_q[started_index]      <= stop_at_start_q[started_index] || restart;
+      halt_kind_q[started_index]    <= HALT_TIMEBASE;
       slew_command_q[started_index] <= 1'b0;
       slew_loop_q[started_index]    <= 1'b0;
       loop_pending_q[started_index] <= 1'b0;
@@ -382,15 +384,21 @@ module kg_sched_flags
       end
     end
 
-    // Timebase restart stops every active channel
+    // Timebase restart stops every active channel. A START pushed before it
+    // is still applied, and its channel is halted as it becomes active, so
+    // that the stop record names the start epoch and sample.
     if (restart) begin
-      held_q <= '0;
+      held_q          <= '0;
+      stop_at_start_q <= stop_at_start_q | ((queued_q | starting_q) & ~active_q);
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (active_q[channel] && !halting_q[channel]) begin
           halting_q[channel]   <= 1'b1;
           halt_kind_q[channel] <= HALT_TIMEBASE;
         end
       end
+    end
+    if (start_done) begin
+      stop_at_start_q[started_index] <= 1'b0;
     end
 
     // An overrun found in stage E is applied in stage F, after the
@@ -402,16 +410,17 @@ module kg_sched_flags
     end
 
     if (!rst_n) begin
-      active_q       <= '0;
-      queued_q       <= '0;
-      starting_q     <= '0;
-      held_q         <= '0;
-      halting_q      <= '0;
-      outstanding_q  <= '0;
-      slew_command_q <= '0;
-      slew_loop_q    <= '0;
-      loop_pending_q <= '0;
-      loop_written_q <= '0;
+      active_q        <= '0;
+      queued_q        <= '0;
+      starting_q      <= '0;
+      held_q          <= '0;
+      halting_q       <= '0;
+      outstanding_q   <= '0;
+      slew_command_q  <= '0;
+      slew_loop_q     <= '0;
+      loop_pending_q  <= '0;
+      loop_written_q  <= '0;
+      stop_at_start_q <= '0;
     end
 
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin

@@ -15,6 +15,7 @@ rtl/sched/kg_sched_flags.sv
 rtl/sched/kg_sched_bands.sv
 rtl/sched/kg_sched_status.sv
 rtl/sched/kg_sched_tic.sv
+rtl/sched/kg_sched_resume.sv
 rtl/sched/kg_sched_front.sv
 rtl/sched/kg_sched_contexts.sv
 rtl/sched/kg_sched_record_path.sv

@@ -413,6 +413,9 @@ module tb_sched #(
   logic           [     31:0]                    dump_epoch                 [NUM_CHANNELS];
   int                                            overrun_stops              [NUM_CHANNELS];
   int                                            stop_epoch_plan            [NUM_CHANNELS];
+  logic                                          resume_valid               [NUM_CHANNELS];
+  logic           [     31:0]                    resume_epoch               [NUM_CHANNELS];
+  logic           [     63:0]                    resume_sample              [NUM_CHANNELS];
 
   // Test knobs
   int                                            ready_percent = 60;
@@ -426,6 +429,8 @@ module tb_sched #(
   int                                            stop_percent = 0;
   int                                            loop_percent = 0;
   int                                            answer_delay_max = 4;
+  int                                            writeback_delay_max = 0;
+  int                                            resume_stops = 0;
   int                                            record_ready_percent = 80;
   int                                            engine_jobs = 1;
   logic                                          engines_on = 1'b0;
@@ -831,7 +836,7 @@ module tb_sched #(
         update.bandwidth       = 8'($urandom_range(0, 15));
       end
     end
-    if ($urandom_range(0, 99) < stop_percent || stop_epoch_plan[channel] == int'(epoch)) begin
+    if ($urandom_range(0, 99) < stop_percent || longint'(stop_epoch_plan[channel]) == longint'(epoch)) begin
       update.valid = 1'b1;
       update.stop  = 1'b1;
     end
@@ -1138,15 +1143,23 @@ module tb_sched #(
     assign engine_busy[engine] = busy;
 
     // Holds an offer until it is taken. A reset or timebase restart drops it.
+    // A dump taken at the restart edge has entered the queue and is kept,
+    // while a write-back taken there is dropped by the scheduler.
     task automatic hold_offer(input logic to_writeback, input int restart_mark,
                               inout logic dropped);
-      do begin
+      forever begin
         @(posedge clk);
-        if (restart_pulse || !rst_n || restarts != restart_mark) begin
+        if (!rst_n) begin
           dropped = 1'b1;
           return;
         end
-      end while (!(to_writeback ? writeback[engine].ready : engine_dumps[engine].ready));
+        if (!to_writeback && engine_dumps[engine].ready) return;
+        if (restart_pulse || restarts != restart_mark) begin
+          dropped = 1'b1;
+          return;
+        end
+        if (to_writeback && writeback[engine].ready) return;
+      end
     endtask
 
     initial begin
@@ -1311,6 +1324,9 @@ module tb_sched #(
         logic stopped;
         logic overrun;
         logic dropped;
+        logic dump_taken;
+        int reset_mark;
+        logic [63:0] boundary_sample;
 
         wait (jobs.size() != 0);
         channel      = jobs[0].channel;
@@ -1324,6 +1340,7 @@ module tb_sched #(
         void'(jobs.pop_front());
 
         // Block processing
+        reset_mark = resets;
         repeat ($urandom_range(0, delay_max)) @(posedge clk);
 
         next               = state;
@@ -1344,10 +1361,15 @@ module tb_sched #(
           boundary    = ($urandom_range(0, 99) < boundary_percent);
           update_used = boundary && update.valid && (update.epoch == state.epoch + 1);
         end
-        if (boundary) next.epoch = state.epoch + 1;
+        boundary_sample = 64'(block) << BLOCK_SHIFT;
+        if (boundary) begin
+          next.epoch      = state.epoch + 1;
+          boundary_sample = boundary_sample + 64'($urandom_range(0, 1023));
+        end
         if (update_used && update.stop) begin
           stopped = 1'b1;
-          next.next_sample = state.next_sample + 64'($urandom_range(0, 1023));
+          next.next_sample = boundary ? boundary_sample :
+              state.next_sample + 64'($urandom_range(0, 1023));
         end
         if (update_used && update.code_rate_valid) next.code_rate = update.code_rate;
         if (update_used && update.carrier_rate_valid) next.carrier_rate = update.carrier_rate;
@@ -1358,7 +1380,9 @@ module tb_sched #(
 
         // Dumps enter the queue before the write-back
         // A job that outlived a reset or restart drives nothing more
-        dropped = (restarts != restart_mark) || !rst_n;
+        // A restart seen at the same edge counts, whichever thread runs first
+        dropped = (restarts != restart_mark) || restart_pulse || !rst_n;
+        dump_taken = 1'b0;
         if (boundary && !overrun && !dropped) begin
           logic [RECORD_W-1:0] record;
           record        = '0;
@@ -1368,14 +1392,29 @@ module tb_sched #(
           record[23:16] = stopped ? (8'h1 << FLAG_FINAL) : 8'h0;
           record[16+FLAG_RING_OFF] = !cfg.dump_enable;
           record[63:32] = state.epoch;
+          record[127:88] = 40'(boundary_sample - 1);
           engine_dumps[engine].valid <= 1'b1;
           engine_dumps[engine].data  <= record;
           hold_offer(1'b0, restart_mark, dropped);
           engine_dumps[engine].valid <= 1'b0;
+          dump_taken = !dropped;
+
+          // Until the write-back commits, a stop leaves the channel at the
+          // first sample of the epoch after this dump
+          if (dump_taken && rst_n && resets == reset_mark) begin
+            resume_valid[channel]  = 1'b1;
+            resume_epoch[channel]  = state.epoch + 1;
+            resume_sample[channel] = boundary_sample;
+          end
+          if (restart_pulse || restarts != restart_mark) dropped = 1'b1;
+          if (writeback_delay_max > 0) begin
+            repeat ($urandom_range(0, writeback_delay_max)) @(posedge clk);
+            if (restart_pulse || restarts != restart_mark) dropped = 1'b1;
+          end
         end
 
 
-        if (!dropped && restarts == restart_mark && rst_n) begin
+        if (!dropped && restarts == restart_mark && !restart_pulse && rst_n) begin
           writeback[engine].valid       <= 1'b1;
           writeback[engine].channel     <= 7'(channel);
           writeback[engine].state       <= next;
@@ -1398,6 +1437,7 @@ module tb_sched #(
         // Write-back committed at this edge
         writebacks++;
         shadow[channel] = next;
+        resume_valid[channel] = 1'b0;
         held[channel]   = 1'b0;
         if (update_used && update.loop_mode_valid) mode[channel] = update.loop_mode;
         if (boundary || update_used) begin
@@ -1490,7 +1530,7 @@ module tb_sched #(
                            record[63:32]));
           end
           if (!dump_ring.side.ring) ring_off_dumps++;
-          if (dump_seen[channel] && record[63:32] <= dump_epoch[channel]) begin
+          if (dump_seen[channel] && $signed(record[63:32] - dump_epoch[channel]) <= 0) begin
             fail($sformatf(
                  "ch %0d dump epoch %0d after %0d", channel, record[63:32], dump_epoch[channel]));
           end
@@ -1563,14 +1603,24 @@ module tb_sched #(
     endcase
     if (reason == 8'd2) overrun_stops[channel]++;
     if (reason != 8'd5) begin
-      if (epoch !== shadow[channel].epoch || sample !== shadow[channel].next_sample) begin
+      logic [31:0] expected_epoch;
+      logic [63:0] expected_sample;
+      expected_epoch  = shadow[channel].epoch;
+      expected_sample = shadow[channel].next_sample;
+      if (resume_valid[channel]) begin
+        expected_epoch  = resume_epoch[channel];
+        expected_sample = resume_sample[channel];
+        resume_stops++;
+      end
+      resume_valid[channel] = 1'b0;
+      if (epoch !== expected_epoch || sample !== expected_sample) begin
         fail($sformatf(
              "ch %0d stop record epoch %0d sample %0d, expected %0d %0d",
              channel,
              epoch,
              sample,
-             shadow[channel].epoch,
-             shadow[channel].next_sample
+             expected_epoch,
+             expected_sample
              ));
       end
       stops_seen[channel]++;
@@ -1604,6 +1654,7 @@ module tb_sched #(
       dump_seen[channel]        = 1'b0;
       overrun_stops[channel]    = 0;
       stop_epoch_plan[channel]  = -1;
+      resume_valid[channel]     = 1'b0;
       expected_requests[channel].delete();
       expected_side[channel].delete();
     end
@@ -2076,11 +2127,14 @@ module tb_sched #(
   endtask
 
   // One-cycle restart, which stops every active channel with TIMEBASE
-  task automatic timebase_restart();
+  task automatic restart_raise();
     restart_pulse <= 1'b1;
     ring_valid    <= '0;
     ring_newest   <= '0;
-    @(posedge clk);
+  endtask
+
+  // Model update at the edge that takes the restart
+  task automatic restart_taken();
     restart_pulse <= 1'b0;
     restarts++;
     engines_on = 1'b0;
@@ -2091,6 +2145,12 @@ module tb_sched #(
         expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
       end
     end
+  endtask
+
+  task automatic timebase_restart();
+    restart_raise();
+    @(posedge clk);
+    restart_taken();
   endtask
 
   // Timebase restart with every channel active and some held
@@ -2136,6 +2196,182 @@ module tb_sched #(
     end
     engines_on = 1'b0;
     wait_idle(50000);
+  endtask
+
+  // Restarts while engines hold blocks whose dumps have been taken and whose
+  // write-backs are held back. Each stop record names the epoch after the
+  // dump and the first sample of that epoch.
+  task automatic test_restart_cut();
+    int stops_before;
+    int resume_before;
+    $display("tb_sched: restarts after dumps of cut blocks");
+    boundary_percent    = 100;
+    writeback_delay_max = 60;
+    resume_before       = resume_stops;
+    for (int round = 0; round < 6; round++) begin
+      set_all_bands(BLOCK_INDEX_W'(64'h8000 + 64'h100 * round));
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (phase[channel] == CH_IDLE) start_random(channel, -1, loop_mode_e'(channel % 4));
+      end
+      loop_percent = 50;
+      engines_on   = 1'b1;
+      repeat ($urandom_range(8, 20)) begin
+        repeat (20) @(posedge clk);
+        advance_paced($urandom_range(0, 2));
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      stops_before = stops_by_reason[3];
+      timebase_restart();
+      wait_idle(50000);
+      loop_percent = 0;
+      if (stops_by_reason[3] == stops_before) fail("no TIMEBASE stop after the restart");
+    end
+    boundary_percent    = 30;
+    writeback_delay_max = 0;
+    if (resume_stops == resume_before) fail("no stop record followed a dump of a cut block");
+    $display("tb_sched: %0d stop records after a dump of a cut block", resume_stops - resume_before);
+  endtask
+
+  // A START pushed before a restart and applied after it, or being applied
+  // across it. Its channel is stopped with TIMEBASE at the start sample and
+  // epoch, without a dispatch, and is idle afterwards.
+  task automatic start_across_restart(input int channel, input int delay, input logic queued_only);
+    words_t words;
+    logic [63:0] sample;
+    logic [31:0] epoch;
+    logic restarted;
+    logic raised;
+    int cycles;
+    int band;
+
+    words = any_config(LOOP_OPEN);
+    write_config(channel, words);
+    band   = word_band(words);
+    sample = ((64'(ring_newest[band]) + 3) << BLOCK_SHIFT) + 64'($urandom_range(0, 1023));
+    epoch  = $urandom();
+    phase[channel] = CH_STARTING;
+
+    // Push, as the command queue reports it
+    @(posedge clk);
+    stage.start_queued         <= 1'b1;
+    stage.start_queued_channel <= 7'(channel);
+    @(posedge clk);
+    stage.start_queued <= 1'b0;
+
+    restarted = 1'b0;
+    if (queued_only) begin
+      repeat (delay) @(posedge clk);
+      timebase_restart();
+      restarted = 1'b1;
+    end
+
+    stage.start_valid   <= 1'b1;
+    stage.start_channel <= 7'(channel);
+    stage.start_sample  <= sample;
+    stage.start_epoch   <= epoch;
+    do @(posedge clk); while (!stage.start_ready);
+    stage.start_valid <= 1'b0;
+
+    // Restart while the START is positioned, unless it is done first
+    cycles = 0;
+    raised = 1'b0;
+    forever begin
+      if (!restarted && !raised && cycles == delay) begin
+        restart_raise();
+        raised = 1'b1;
+      end
+      @(posedge clk);
+      if (raised && !restarted) begin
+        restart_taken();
+        restarted = 1'b1;
+      end
+      if (stage.start_done) break;
+      if (++cycles > 5000) begin
+        fail($sformatf("ch %0d start_done missing", channel));
+        return;
+      end
+    end
+    if (stage.start_ok !== 1'b1) fail($sformatf("ch %0d START refused", channel));
+
+    run_band[channel]     = band;
+    shadow[channel]       = start_reference(words_q[channel], sample, epoch);
+    mode[channel]         = LOOP_OPEN;
+    loop_written[channel] = 1'b0;
+    dump_seen[channel]    = 1'b0;
+    expected_requests[channel].push_back('{STAGE_NEXT, epoch});
+    if (restarted) begin
+      phase[channel]       = CH_STOPPING;
+      expect_stop[channel] = EXPECT_TIMEBASE;
+      expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
+    end else begin
+      expect_stop[channel] = EXPECT_NONE;
+      phase[channel]       = CH_ACTIVE;
+      timebase_restart();
+    end
+  endtask
+
+  task automatic test_restart_start();
+    int stops_before;
+    $display("tb_sched: restarts with STARTs pushed and not yet applied");
+    for (int round = 0; round < 8; round++) begin
+      int channel;
+      set_all_bands(BLOCK_INDEX_W'(64'h8000 + 64'h100 * round));
+      for (int other = 0; other < NUM_CHANNELS; other += 2) begin
+        if (phase[other] == CH_IDLE) start_random(other, -1, LOOP_OPEN);
+      end
+      engines_on = 1'b1;
+      repeat (5) begin
+        repeat (20) @(posedge clk);
+        advance_paced($urandom_range(0, 2));
+      end
+      channel      = 2 * $urandom_range(0, NUM_CHANNELS / 2 - 1) + 1;
+      stops_before = stops_by_reason[3];
+      start_across_restart(channel, (round % 2 == 0) ? $urandom_range(0, 3) : $urandom_range(0, 40),
+                           round % 2 == 0);
+      wait_idle(50000);
+      if (stops_by_reason[3] == stops_before) fail("no TIMEBASE stop after the restart");
+      if (phase[channel] != CH_IDLE) fail($sformatf("ch %0d not idle after the restart", channel));
+      if (status.active_channels !== 8'd0) begin
+        fail($sformatf("ACTIVE_CHANNELS %0d after the restart", status.active_channels));
+      end
+    end
+
+    // The channels start and run again in the new timebase
+    set_all_bands(BLOCK_INDEX_W'(64'h40));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      start_random(channel, -1, LOOP_OPEN);
+    end
+    stops_before = stops_by_reason[3];
+    run_paced(4 * NUM_CHANNELS, 20);
+    wait_idle(50000);
+    if (stops_by_reason[3] != stops_before) fail("a channel started after the restart stopped");
+  endtask
+
+  // Epoch numbers that wrap from 2^32 - 1 to 0 in mid-run
+  task automatic test_epoch_wrap();
+    $display("tb_sched: epoch numbers across 2^32");
+    set_all_bands(BLOCK_INDEX_W'(64'h7000));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      words_t words;
+      int band;
+      words = any_config(loop_mode_e'(channel % 4));
+      write_config(channel, words);
+      band = word_band(words_q[channel]);
+      start_channel(channel, ((64'(ring_newest[band]) - 64'($urandom_range(0, 1))) << BLOCK_SHIFT) +
+                    64'($urandom_range(0, 1023)), 32'hFFFF_FFFF - $urandom_range(0, 2));
+    end
+    boundary_percent = 100;
+    loop_percent     = 60;
+    run_paced(8 * NUM_CHANNELS, 20);
+    loop_percent     = 0;
+    boundary_percent = 30;
+    wait_idle(50000);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (phase[channel] == CH_ACTIVE && shadow[channel].epoch > 32'h10) begin
+        fail($sformatf("ch %0d did not reach past the wrap (epoch %0d)", channel,
+                       shadow[channel].epoch));
+      end
+    end
   endtask
 
   // STARTs refused by the configuration checks, each on another band than
@@ -2295,6 +2531,18 @@ module tb_sched #(
     if (test_name == "refused_band") begin
       reset_all();
       test_refused_band();
+    end
+    if (test_name == "restart_cut") begin
+      reset_all();
+      test_restart_cut();
+    end
+    if (test_name == "restart_start") begin
+      reset_all();
+      test_restart_start();
+    end
+    if (test_name == "epoch_wrap") begin
+      reset_all();
+      test_epoch_wrap();
     end
     if (test_name == "all" || test_name == "reset") begin
       reset_all();
