@@ -178,6 +178,7 @@ module kg_sched_control
   /* verilator lint_on UNUSEDSIGNAL */
   halt_e                                               halt_q;
   logic                                                cut_q;
+  logic       [  BLOCK_SHIFT-1:0]                      cut_offset_q;
   logic                                                slew_loop_q;
   logic       [       BAND_W-1:0]                      band_q;
   logic       [             31:0]                      slew_value_q;
@@ -464,19 +465,19 @@ module kg_sched_control
       slew_start_q <= !slew_loop_q && !read_started;
     end
 
-    // A block cut by a restart after one of its dumps was taken resumes at
-    // the first sample of the next epoch. The epoch steps a cycle later, to
-    // keep the increment off the RAM output.
     if (state_q == ST_STOP_DATA) begin
-      epoch_q  <= read_epoch;
-      sample_q <= read_next_sample;
-      cut_q    <= resume_cut[CH_W'(channel_q)];
-      if (resume_cut[CH_W'(channel_q)]) begin
-        sample_q[BLOCK_SHIFT-1:0] <= resume_offset[CH_W'(channel_q)];
-      end
+      epoch_q      <= read_epoch;
+      sample_q     <= read_next_sample;
+      cut_q        <= resume_cut[CH_W'(channel_q)];
+      cut_offset_q <= resume_offset[CH_W'(channel_q)];
     end
+
+    // A block cut by a restart after one of its dumps was taken resumes at
+    // the first sample of the next epoch. This is applied a cycle after
+    // the context read, to keep the increment off the RAM output.
     if (state_q == ST_STOP_RESUME && cut_q) begin
-      epoch_q <= epoch_q + 1'b1;
+      epoch_q                   <= epoch_q + 1'b1;
+      sample_q[BLOCK_SHIFT-1:0] <= cut_offset_q;
     end
   end
 
