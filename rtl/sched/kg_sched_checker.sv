@@ -243,6 +243,21 @@ module kg_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) (stop_at_start & ~start_pending) == '0)
   else $error("kg_sched_checker: stop at start marked without a START pending");
 
+  // A START pushed before a restart makes its channel active only to stop
+  logic [NUM_CHANNELS-1:0] active_before_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_before_q <= '0;
+    end else begin
+      active_before_q <= active;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (active & ~active_before_q & stop_at_start & ~timebase_halt) == '0)
+  else $error("kg_sched_checker: channel started after a restart without a TIMEBASE stop");
+
   // A resume point is kept only while its block is held or the restart
   // that cut it is stopping the channel
   assert property (@(posedge clk) disable iff (!rst_n) (resume_cut & ~held & ~timebase_halt) == '0)
