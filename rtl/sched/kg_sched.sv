@@ -564,7 +564,7 @@ module kg_sched
       .wb_overrun       (wb_overrun),
       .wb_next          (wb_state.next_sample),
       .stopped          (stopped),
-      .stopped_channel  (stopped_channel),
+      .stopped_index    (CH_W'(stopped_channel)),
       .resume_cut       (resume_cut),
       .resume_offset    (resume_offset),
       .c_index          (c_index),

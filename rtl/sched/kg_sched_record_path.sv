@@ -40,11 +40,11 @@ module kg_sched_record_path
     input logic                 wb_overrun,
     input logic [  INDEX_W-1:0] wb_next,
     input logic                 stopped,
-    input logic [CHANNEL_W-1:0] stopped_channel,
 
     // Resume points of blocks cut by a restart
-    output logic [NUM_CHANNELS-1:0]                  resume_cut,
-    output logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+    input  logic [$clog2(NUM_CHANNELS)-1:0]                  stopped_index,
+    output logic [        NUM_CHANNELS-1:0]                  resume_cut,
+    output logic [        NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
 
     input  logic [$clog2(NUM_CHANNELS)-1:0] c_index,
     output logic [           TIC_SLOTS-1:0] c_pending,
@@ -138,16 +138,16 @@ module kg_sched_record_path
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ENGINES (NUM_ENGINES)
   ) resume_inst (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dump_taken     (source_valid[NUM_ENGINES-1:0] & source_ready[NUM_ENGINES-1:0]),
-      .dump_data      (engine_record_data),
-      .wb_commit      (wb_commit),
-      .wb_channel     (wb_channel),
-      .stopped        (stopped),
-      .stopped_channel(stopped_channel),
-      .cut_q          (resume_cut),
-      .offset_q       (resume_offset)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dump_taken   (source_valid[NUM_ENGINES-1:0] & source_ready[NUM_ENGINES-1:0]),
+      .dump_data    (engine_record_data),
+      .wb_commit    (wb_commit),
+      .wb_index     ($clog2(NUM_CHANNELS)'(wb_channel)),
+      .stopped      (stopped),
+      .stopped_index(stopped_index),
+      .cut_q        (resume_cut),
+      .offset_q     (resume_offset)
   );
 
   // ==========================================================================

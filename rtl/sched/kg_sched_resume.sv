@@ -16,10 +16,10 @@ module kg_sched_resume
     input logic [NUM_ENGINES-1:0][RECORD_BITS-1:0] dump_data,
 
     // Committed write-backs and stops
-    input logic                 wb_commit,
-    input logic [CHANNEL_W-1:0] wb_channel,
-    input logic                 stopped,
-    input logic [CHANNEL_W-1:0] stopped_channel,
+    input logic                            wb_commit,
+    input logic [$clog2(NUM_CHANNELS)-1:0] wb_index,
+    input logic                            stopped,
+    input logic [$clog2(NUM_CHANNELS)-1:0] stopped_index,
 
     output logic [NUM_CHANNELS-1:0]                  cut_q,
     output logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] offset_q
@@ -80,10 +80,10 @@ module kg_sched_resume
       end
     end
     if (wb_commit) begin
-      cut_q[CH_W'(wb_channel)] <= 1'b0;
+      cut_q[wb_index] <= 1'b0;
     end
     if (stopped) begin
-      cut_q[CH_W'(stopped_channel)] <= 1'b0;
+      cut_q[stopped_index] <= 1'b0;
     end
     if (!rst_n) begin
       cut_q <= '0;
