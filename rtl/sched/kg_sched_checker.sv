@@ -4,6 +4,7 @@
 
 module kg_sched_checker
   import kg_pkg::*;
+  import kg_sched_pkg::*;
 #(
     parameter int NUM_CHANNELS = 128,
     parameter int NUM_ENGINES  = 2
@@ -30,7 +31,15 @@ module kg_sched_checker
     input logic                           ring_ready,
     input logic [RECORD_BEATS*BEAT_W-1:0] ring_data,
 
-    input logic [NUM_ENGINES+1:0] source_ready
+    input logic [NUM_ENGINES+1:0] source_ready,
+
+    input logic  [NUM_CHANNELS-1:0] active,
+    input logic  [NUM_CHANNELS-1:0] halting,
+    input halt_e [NUM_CHANNELS-1:0] halt_kind,
+    input logic  [NUM_CHANNELS-1:0] held,
+    input logic  [NUM_CHANNELS-1:0] start_pending,
+    input logic  [NUM_CHANNELS-1:0] stop_at_start,
+    input logic  [NUM_CHANNELS-1:0] resume_cut
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
@@ -168,19 +177,22 @@ module kg_sched_checker
   // Dump order
   // ==========================================================================
 
-  // Dumps of one channel leave in increasing epoch order. A channel-stop
-  // record ends the run, and the next start begins a new one.
+  // Dumps of one channel leave in increasing epoch order, compared by the
+  // sign of the 32-bit difference because epoch numbers wrap. A
+  // channel-stop record ends the run, and the next start begins a new one.
   logic [NUM_CHANNELS-1:0]              seen_q;
   logic [NUM_CHANNELS-1:0][EPOCH_W-1:0] last_epoch_q;
   logic                                 ring_taken;
   logic [             3:0]              ring_kind;
   logic [        CH_W-1:0]              ring_channel;
   logic [     EPOCH_W-1:0]              ring_epoch;
+  logic [     EPOCH_W-1:0]              epoch_step;
 
   assign ring_taken   = ring_valid && ring_ready;
   assign ring_kind    = ring_data[3:0];
   assign ring_channel = CH_W'(ring_data[12:6]);
   assign ring_epoch   = ring_data[63:32];
+  assign epoch_step   = ring_epoch - last_epoch_q[ring_channel];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,7 +209,7 @@ module kg_sched_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (ring_taken && ring_kind == REC_DUMP && seen_q[ring_channel]) |->
-      (ring_epoch > last_epoch_q[ring_channel]))
+      (epoch_step != '0 && !epoch_step[EPOCH_W-1]))
   else
     $error(
         "kg_sched_checker: dump of channel %0d epoch %0d after epoch %0d",
@@ -210,6 +222,46 @@ module kg_sched_checker
       (ring_valid && !ring_ready) |=> (ring_valid && $stable(
       ring_data
   )));
+
+  // ==========================================================================
+  // Restart
+  // ==========================================================================
+
+  logic [NUM_CHANNELS-1:0] timebase_halt;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      timebase_halt[channel] = halting[channel] && (halt_kind[channel] == HALT_TIMEBASE);
+    end
+  end
+
+  // After a restart no channel runs on, including one whose START was
+  // being applied
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> ((active & ~halting) == '0))
+  else $error("kg_sched_checker: channel active without a stop after a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (stop_at_start & ~start_pending) == '0)
+  else $error("kg_sched_checker: stop at start marked without a START pending");
+
+  // A START pushed before a restart makes its channel active only to stop
+  logic [NUM_CHANNELS-1:0] active_before_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_before_q <= '0;
+    end else begin
+      active_before_q <= active;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (active & ~active_before_q & stop_at_start & ~timebase_halt) == '0)
+  else $error("kg_sched_checker: channel started after a restart without a TIMEBASE stop");
+
+  // A resume point is kept only while its block is held or the restart
+  // that cut it is stopping the channel
+  assert property (@(posedge clk) disable iff (!rst_n) (resume_cut & ~held & ~timebase_halt) == '0)
+  else $error("kg_sched_checker: resume point of a channel neither held nor stopping at a restart");
 
   // ==========================================================================
   // Reset
