@@ -337,7 +337,9 @@ At a restart the core side:
 A channel whose START has been pushed but not yet applied is stopped as
 well. Its START comes back APPLIED before the channel-stop record or STOPPED
 after it, which is not specified, and the channel-stop record names ``e0``
-and ``n0``.
+and ``n0``. This holds for a START whose ``CMD_WORD3`` write is answered
+before the new timebase opens. A START whose write is issued after it opens
+belongs to the new timebase, and one in between can end either way.
 
 ``SAMPLE_STATUS.RESTART_COUNT`` then holds ``C0``. While
 ``SAMPLE_CTRL.ENABLE`` is clear, samples are discarded and the timebase is
@@ -1857,6 +1859,13 @@ run.
    * - [159:96]
      - Low and high payload words
      - Index of the channel's next uncorrelated sample
+
+In an OVERRUN or TIMEBASE record, the epoch in progress is the one after the
+channel's newest dump, or ``e0`` before its first dump. The next sample is
+the first sample of the block in which the channel stopped (``n0`` in its
+first block), or the first sample of the epoch in progress if that epoch
+began inside that block. Samples already correlated into the epoch in
+progress are discarded.
 
 Other bits are zero. The sub-band of a command status record is the one set
 by the channel's latest START since the core reset that was applied or
