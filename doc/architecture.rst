@@ -314,6 +314,8 @@ table.
        follow it
    * - ``kg_sched_control``, ``kg_sched_positioner``
      - Start, stop and slew sequencing, LFSR positioning
+   * - ``kg_sched_resume``
+     - Resume point of a channel whose block a restart cut
    * - ``kg_sched_window``
      - Channel window access to the context store
    * - ``kg_sched_records``, ``kg_sched_dump_queue``
@@ -362,6 +364,16 @@ channel's dumps cannot overtake each other when it moves between engines.
 A channel whose next block is older than ``B_b - 6`` at dispatch has lost
 samples. It is stopped with the reason OVERRUN, and the same happens when the
 engine's end-of-block tag check fails.
+
+A restart clears the engines and drops the write-back of every block in
+progress, although dumps of epochs that ended earlier in those blocks may
+already be in the dump queue. The scheduler therefore keeps, per channel, a
+flag and the in-block offset of its newest dump handed on
+(``kg_sched_resume``), until the write-back commits or the channel stops, and
+the stop sequencer builds the TIMEBASE record from the epoch after that dump
+and its first sample. At a restart, a channel whose START is queued or being
+positioned is marked, and it is halted with TIMEBASE as soon as its START
+makes it active.
 
 4.2 Context store
 -----------------
