@@ -346,10 +346,14 @@ checkers and their main properties are listed in the following table.
        PPS error changes only at an edge, a stopped channel has left
        active, a channel skipped as a late starter writes back no block at
        or before its TIC block
+   * - ``kg_time_request_checker``
+     - No TIC request lost, at most one timebase record waiting, always
+       the latest
    * - ``kg_dma_checker``
      - AXI4 handshakes held, burst shape and 4 KB rule, at most eight reads
        and eight writes outstanding, write pointer moves only past OKAY
-       responses, quiet in reset
+       responses or to its value modulo a new size, pointers inside the
+       ring, quiet in reset
    * - ``kg_regs_checker``
      - AXI4-Lite handshakes held, one transaction at a time, response
        codes, error reads return zero, command and window handshakes
@@ -1324,6 +1328,44 @@ the following table.
    * - 14
      - ``top_tic_common_sample``
      - ``top_time_tic_common``
+
+2.5 Cases at the ports
+----------------------
+
+The cases in the following table were run at the ports of the block against
+this specification, and each has unit and top-level rows of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Case
+     - Rows
+   * - Commands naming epochs across the 2^32 wrap
+     - ``cmdq_epoch_wrap``, ``cmdq_epoch_wrap_channels16``,
+       ``sched_epoch_wrap``, ``top_channel_epoch_wrap``
+   * - A restart soon after a START's push
+     - ``sched_restart_start``, ``top_channel_restart_start``
+   * - Pushes behind a held dump ring
+     - ``cmdq_held_status``, ``cmdq_held_status_channels16``,
+       ``top_queue_ring_held``, ``top_queue_ring_held_ch16``
+   * - A search behind a held acquisition ring
+     - ``acq_engine_ring_hold``, ``top_acq_ring_hold_r1``,
+       ``top_acq_ring_hold_r3``, ``top_acq_ring_hold_r7``
+   * - A restart while engines are mid-block after a dump
+     - ``sched_restart_cut``, ``sched_restart_cut_jobs2_e2``,
+       ``top_channel_restart_mid_block``
+   * - Restarts behind a held measurement ring
+     - ``time_timebase_held``, ``time_timebase_held_random``,
+       ``top_time_restart_held``
+   * - ``RING_SIZE`` written smaller
+     - ``dma_resize1``, ``dma_resize2``, ``top_acq_ring_resize``
+   * - ABORT or restart with bin results waiting
+     - ``acq_engine_abort_waiting``, ``acq_engine_abort_final_scan``,
+       ``top_acq_hold_abort_r1``, ``top_acq_hold_abort_r3``
+   * - ``TIC_NOW`` writes back to back, and quick re-arms
+     - ``time_tic_now_burst``, ``time_tic_arm_replace``,
+       ``top_time_tic_burst``
 
 3 Coverage closure
 ==================
