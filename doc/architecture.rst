@@ -1547,7 +1547,10 @@ The loop engine takes one record every 32 cycles, which ``loop_throughput``
 measured as 400 dumps in 12,768 cycles. Epochs of 1,024 samples on all 128
 channels give it one dump every 112 cycles, 28.5% of its rate before the
 command status records. They give the dump ring about 330 MB/s, 3.6% of the
-9.2 GB/s AXI4 write bandwidth. The slew positioner needs at most 1,024
+9.2 GB/s AXI4 write bandwidth. The rest of its rate drains the status
+records at about one in 45 cycles, so 256 waiting records take about 11,500
+cycles, 80% of an L5/E5a block, and stage answers wait behind them that
+long. The ring's six blocks of slack cover this, and no row measures it. The slew positioner needs at most 1,024
 cycles per LFSR slew and serves one slew at a time.
 
 13 Parameters and builds

@@ -951,8 +951,9 @@ equals it while ``CH_START_FRACTION`` is not zero, it is lengthened by one
 epoch length as after a slew (section 4.9), so that no epoch shorter than
 the minimum is ever dumped.
 
-A START is applied when it reaches the head of the channel's queue, and its
-status is written then. STARTs are taken one at a time, in push order. Each
+STARTs are taken one at a time, in push order, each once the scheduler has
+no stage answer waiting. A START is applied when its start chip has been
+positioned, and its status record is emitted then. Each
 waits for the code generator state of its start chip, which is stepped from
 the initial state 16 chips a core cycle, so one START can take up to about
 1,030 core cycles, and a START pushed behind others waits for theirs. While
@@ -1065,7 +1066,8 @@ write to ``CMD_WORD3`` pushes the command, and it is answered whatever the
 state of the rings. If the queue is full, that write returns SLVERR, the
 command is not queued, no status record is written and ``CMD_REFUSED``
 increments. Otherwise the write returns OKAY. The queue is full when
-``CMD_LEVEL`` is 256 in the cycle the push is taken. The fields are
+``CMD_LEVEL`` is 256 when the push is checked, in the cycle after both its
+address and its data have been accepted. The fields are
 given in the following table.
 
 .. list-table::
@@ -1144,7 +1146,8 @@ gives the status BAD_FIELD.
 
 A pushed command is checked at once, in the order of the following table. A
 command that fails is not queued. Its status record is written in push order,
-and the command counts in ``CMD_LEVEL`` until then (section 5.4).
+and the command counts in ``CMD_LEVEL`` until that record leaves for the
+dump ring (section 5.4).
 The queue-full test of section 5.1 comes before these checks. A push to a
 full queue returns SLVERR and writes no status record, even when the command
 would fail one of these checks.
@@ -1186,8 +1189,8 @@ following table.
      - When
    * - APPLIED
      - 0
-     - Applied at the first sample of its epoch. A START is applied when it
-       reaches the head of its queue (section 4.7).
+     - Applied at the first sample of its epoch. A START is applied when its
+       start chip has been positioned (section 4.7).
    * - LATE
      - 4
      - Its epoch had already begun when it was due to be staged
@@ -1216,8 +1219,9 @@ order against the channel's dumps is free.
 ---------
 
 The queue holds 256 commands for all channels. ``CMD_LEVEL`` counts every
-command that was not refused, queued or failed, from its push until its
-status record has been passed on toward the dump ring. A held dump ring
+pushed command that was not refused, whether it was queued or failed its
+entry checks, from its push until its status record leaves for the dump
+ring. A held dump ring
 therefore holds at most 256 status records, and further pushes return
 SLVERR. A status record that leaves during a push's write may or may not
 count in that push's full test. Entry checks and the queue-full test use the state after every
