@@ -1066,8 +1066,8 @@ write to ``CMD_WORD3`` pushes the command, and it is answered whatever the
 state of the rings. If the queue is full, that write returns SLVERR, the
 command is not queued, no status record is written and ``CMD_REFUSED``
 increments. Otherwise the write returns OKAY. The queue is full when
-``CMD_LEVEL`` is 256 when the push is checked, in the cycle after both its
-address and its data have been accepted. The fields are
+``CMD_LEVEL`` is 256 when the push is checked, after both its address and
+its data have been accepted. The fields are
 given in the following table.
 
 .. list-table::
