@@ -328,6 +328,7 @@ module tb_top;
   `include "top_channel_epoch_wrap.svh"
   `include "top_channel_restart_start.svh"
   `include "top_queue_ring_held.svh"
+  `include "top_queue_held_restart.svh"
   `include "top_channel_restart_mid_block.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
@@ -409,6 +410,7 @@ module tb_top;
       "top_channel_epoch_wrap": test_channel_epoch_wrap();
       "top_channel_restart_start": test_channel_restart_start();
       "top_queue_ring_held": test_queue_ring_held();
+      "top_queue_held_restart": test_queue_held_restart();
       "top_channel_restart_mid_block": test_channel_restart_mid_block();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
