@@ -388,6 +388,12 @@ module kg_cmdq_checker
   a_result_room :
   assert property (@(posedge clk) disable iff (!rst_n) start_done |-> result_ready);
 
+  // A START's status record goes into the FIFO before any later stage
+  // request is taken, so the answer to the START's first request, which the
+  // scheduler awaits before a dispatch or a stop, waits for that record.
+  a_request_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n) request_accept |-> result_count == '0);
+
   a_start_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> busy_q[channel_index_t'(start_channel)]

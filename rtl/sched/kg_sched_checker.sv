@@ -33,6 +33,11 @@ module kg_sched_checker
 
     input logic [NUM_ENGINES+1:0] source_ready,
 
+    input logic                    stopped,
+    input logic [   CHANNEL_W-1:0] stopped_channel,
+    input logic [             7:0] stopped_reason,
+    input logic [NUM_CHANNELS-1:0] request_pending,
+
     input logic  [NUM_CHANNELS-1:0] active,
     input logic  [NUM_CHANNELS-1:0] halting,
     input halt_e [NUM_CHANNELS-1:0] halt_kind,
@@ -172,6 +177,16 @@ module kg_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (answer_valid && answer_ready) |-> outstanding_q[CH_W'(answer_channel)])
   else $error("kg_sched_checker: stage write for channel %0d without a request", answer_channel);
+
+  // A channel-stop record waits for the answer to the channel's last stage
+  // request, which the command queue holds until the status records before
+  // it have left. A START's APPLIED record therefore precedes the stop.
+  // The CONFIG stop is written before its START's status, as specified.
+  a_stop_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stopped && stopped_reason != REASON_CONFIG) |-> !request_pending[CH_W'(stopped_channel)])
+  else $error("kg_sched_checker: channel %0d stopped with a stage request outstanding",
+              stopped_channel);
 
   // ==========================================================================
   // Dump order
