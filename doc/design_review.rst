@@ -214,14 +214,16 @@ are listed in the following table.
      - Data corruption
      - The peak unit queues five bin results, and the stream does not
        start the first frame of bin b + 6 until the result of bin b has
-       been taken. A bin finishes only during the first pass of the next, so
-       every result finds room. The accumulator stages move only with
+       been taken. A bin finishes during the first pass of the next, and
+       the last bin, which has no next, starts only while at most four bins
+       are open, so every result finds room. The accumulator stages move only with
        input, so the tail of the last frame before a wait stays in them,
        but it closes bin b + 4 at most, never bin b. With the ring ready,
        ``acq_engine_throughput`` still takes 1,376,553 cycles. Section 10.1
        of the specification states the wait.
      - ``acq_engine_ring_full`` (8 one-block bins of 2,048 points, ring held
-       full for 6,000 cycles), ``acq_engine_throughput``
+       full for 6,000 cycles), ``acq_engine_ring_hold``,
+       ``top_acq_ring_hold_r1``, ``acq_engine_throughput``
      - passing
    * - 16
      - An epoch of M L = 512 chips at the largest code rate (2^31, 0.5 chip
@@ -417,3 +419,66 @@ change at a window boundary.
 
 The CORDIC, filter and C/N0 arithmetic, the FFT arithmetic, the event
 tagger and the snapshot transfer jobs were not reviewed.
+
+3 Review of the command status path
+===================================
+
+The status records of the command queue were moved into a FIFO of 256
+records ahead of the dump ring, so that pushes are answered while the ring is
+held, and a restart was made to stop channels whose START is still queued and
+to name the epoch after the newest dump. This change was reviewed from the
+requirements, ``doc/architecture.rst`` section 4 and the command, ring and
+record sections of ``doc/interface.rst``, by hand. The findings are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 16 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 24
+     - Section 4.7 said that a START is applied when it reaches the head of
+       its queue, while STARTs wait to be taken, so the outcome of a START
+       that meets a restart could not be checked.
+     - Specification gap
+     - Section 4.7 defines when a START is taken and applied, and section
+       3.3 which STARTs a restart stops.
+     - ``top_channel_restart_start``, ``top_queue_held_restart``
+     - passing
+   * - 25
+     - The channel-stop record after a restart was said to name the epoch
+       after the last dump handed on, which no section defined.
+     - Specification gap
+     - Section 7.5 gives the epoch and next sample of OVERRUN and TIMEBASE
+       records.
+     - ``sched_restart_cut``, ``top_channel_restart_mid_block``
+     - passing
+   * - 26
+     - Sections 5.1, 5.2 and 5.4 gave the count of ``CMD_LEVEL`` and the
+       cycle of the full test in words that disagreed.
+     - Minor
+     - The three sections were brought into line.
+     - ``cmdq_held_status``, ``top_queue_ring_held``
+     - passing
+   * - 27
+     - 256 waiting status records drain at the loop engine's spare rate in
+       about 11,500 cycles, which no budget counted.
+     - Minor
+     - Section 12.5 of ``doc/architecture.rst`` counts it. The ring's slack
+       covers it, and no row measures it.
+     - none
+     - open
+
+Two further cases were worked and showed no fault. A restart that stops a
+channel whose START's APPLIED record still waits behind other records cannot
+write the channel-stop record first, because a started channel has a stage
+request outstanding until the queue has answered it, the answer waits for
+the records emitted before it, and a stop waits for that answer. For the same
+reason a held stage answer never reaches an idle channel or a later run of
+it. ``top_queue_held_restart`` runs the first case, and the assertions
+``a_stop_after_answer`` and ``a_request_after_result`` check both.

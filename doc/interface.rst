@@ -1030,7 +1030,9 @@ sample without dumps.
 When a channel stops for any reason, each command still queued for it is
 retired with the status STOPPED, in queue order, after its channel-stop
 record. The channel is then idle, and a new START restarts the epoch-order
-check.
+check. A channel-stop record enters the dump ring after every status
+record of that channel emitted before it, except the CONFIG stop, which
+precedes its START's status.
 
 4.11 Overrun
 ------------

@@ -1345,7 +1345,8 @@ this specification, and each has unit and top-level rows of its own.
      - ``cmdq_epoch_wrap``, ``cmdq_epoch_wrap_channels16``,
        ``sched_epoch_wrap``, ``top_channel_epoch_wrap``
    * - A restart soon after a START's push
-     - ``sched_restart_start``, ``top_channel_restart_start``
+     - ``sched_restart_start``, ``top_channel_restart_start``,
+       ``top_queue_held_restart``
    * - Pushes behind a held dump ring
      - ``cmdq_held_status``, ``cmdq_held_status_channels16``,
        ``top_queue_ring_held``, ``top_queue_ring_held_ch16``
