@@ -3758,6 +3758,10 @@ table.
        (section 11.1)
    * - ``TIC_NOW`` and an armed TIC due in one cycle
      - ``TIC_NOW`` first, the armed TIC moved by the spacing rule
+   * - A ``TIC_NEXT_HI`` write up to 16 core cycles before a timebase
+       restart reaches the unit
+     - The written count may take effect after the restart, as if written
+       after it, and is then not moved to ``C0`` (section 11.7)
    * - Two TICs closer than 8,192 counts
      - Never set: the later is moved to ``T_p + 8192``
    * - A START within 64 core cycles of a TIC being set
