@@ -105,10 +105,10 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +170 ps (974,434 cells): +20 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +54.2 ps: -95.8 ps against the period less the 150 ps setup margin, on the loop filter's multiplier | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (768,433 cells; `top_register_map`, 38 control outputs known for 719 core and 100 ADC cycles, three pushes answered) | `make gates` |
-| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 27 of 27 units pass (table below) | `make pnr` |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +173 ps (978,775 cells): +23 ps beyond the 150 ps setup margin of the constraints, on an engine's accumulator | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | **missed**: -3.5 ps, that is -153.5 ps against the period less the 150 ps setup margin, on the replica window's pilot code source | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | not run on this tree (see the known issues) | `make gates` |
+| Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
 
@@ -120,43 +120,43 @@ cells whole) is taken as its sub-units, its clear tree (`kg_clear_tree`,
 26 copies) and `kg_acq_glue`, which holds the rest of its own logic. The
 top's own logic is `kg_load_select`, and the rest of `kg_acq` and `kg_top`
 is wiring. The two transforms are compared with a 10 GB budget
-(`tools/README.rst`). The runs gave the results in the following table,
-with slack in picoseconds. Every unit was run on this tree's RTL. The
-acquisition parts other than `kg_acq_control_path` and the glue, and
-`kg_load_select`, `kg_ring` and `kg_codemem`, were laid out before the
-pin search of the two macro hooks was shared between them, which was
-checked to give the same result on `kg_acq_cache`. The scheduler is
+(`tools/README.rst`). Every input port of a unit is driven by a
+`BUFx2_ASAP7_75t_R` and every output port carries 4 fF, in `syn/unit.sdc`
+as in `syn/constraints.sdc`. The runs gave the results in the following
+table, with slack in picoseconds. Each unit was run in one of three
+checkouts taken during this tree's work, and the synthesized files of every
+unit are the same in that checkout as in this tree. The scheduler is
 repaired for hold with a margin of 15 ps, after a run without it missed
 hold by 2.2 ps at the fast corner.
 
 | Unit | Cells | Setup, slow | Setup, fast | Hold, slow | Hold, fast | DRC | Routed netlist against the RTL | Result |
 |------|------:|------:|------:|------:|------:|----:|------|------|
-| `kg_ingest` | 15,191 | +379.3 | +774.6 | +58.5 | +21.7 | 0 | equivalent | pass |
-| `kg_dfe` | 14,313 | +385.0 | +920.4 | +52.7 | +23.5 | 0 | equivalent | pass |
-| `kg_mitig` | 59,835 | +272.8 | +468.7 | +27.0 | +16.1 | 0 | equivalent | pass |
-| `kg_ring` | 3,624 | +519.6 | +558.4 | +58.2 | +20.8 | 0 | equivalent | pass |
-| `kg_regs` | 32,781 | +558.6 | +788.6 | +36.8 | +4.6 | 0 | equivalent | pass |
-| `kg_dma` | 21,786 | +264.2 | +441.4 | +20.3 | +10.5 | 0 | equivalent | pass |
-| `kg_cmdq` | 26,527 | +402.7 | +801.1 | +56.5 | +13.3 | 0 | equivalent | pass |
-| `kg_sched` | 73,882 | +64.9 | +320.4 | +28.1 | +4.1 | 0 | equivalent | pass |
-| `kg_loop` | 57,101 | +195.4 | +385.4 | +40.6 | +15.0 | 0 | equivalent | pass |
-| `kg_codemem` | 2,459 | +427.6 | +522.1 | +39.3 | +19.0 | 0 | equivalent | pass |
-| `kg_corr` | 123,095 | +63.7 | +325.7 | +31.2 | +19.6 | 0 | equivalent | pass |
-| `kg_acq_glue` | 1,670 | +461.4 | +577.5 | +56.2 | +47.3 | 0 | equivalent | pass |
-| `kg_clear_tree` (26 copies) | 52 | +1,074.0 | +1,158.8 | +46.1 | +51.3 | 0 | equivalent | pass |
-| `kg_acq_control_path` | 13,145 | +414.7 | +507.4 | +30.0 | +9.9 | 0 | equivalent | pass |
-| `kg_acq_cache` | 3,936 | +184.9 | +412.6 | +40.5 | +14.1 | 0 | equivalent | pass |
-| `kg_acq_doppler` | 1,946 | +738.7 | +1,004.8 | +23.3 | +24.5 | 0 | equivalent | pass |
-| `kg_acq_replica` | 4,110 | +266.1 | +724.2 | +20.9 | +28.2 | 0 | equivalent | pass |
-| `kg_acq_fft_forward` | 135,567 | +433.2 | +780.4 | +43.1 | +12.8 | 0 | equivalent | pass |
-| `kg_acq_spectrum` | 4,387 | +81.0 | +380.0 | +20.6 | +22.2 | 0 | equivalent | pass |
-| `kg_acq_spectrum_build` | 3,380 | +335.5 | +754.1 | +29.9 | +22.5 | 0 | equivalent | pass |
-| `kg_acq_fft_inverse` | 135,737 | +416.2 | +791.8 | +30.1 | +14.6 | 0 | equivalent | pass |
-| `kg_acq_power` | 3,957 | +559.9 | +1,088.9 | +32.2 | +23.7 | 0 | equivalent | pass |
-| `kg_acq_accum` | 5,700 | +469.3 | +544.3 | +48.9 | +13.8 | 0 | equivalent | pass |
-| `kg_acq_peak` | 7,842 | +284.4 | +496.8 | +32.2 | +23.9 | 0 | equivalent | pass |
-| `kg_load_select` | 70 | +455.7 | +582.6 | +148.1 | +112.7 | 0 | equivalent | pass |
-| `kg_time` | 25,832 | +274.5 | +680.1 | +30.1 | +16.1 | 0 | equivalent | pass |
+| `kg_ingest` | 15,207 | +384.7 | +797.9 | +40.7 | +29.7 | 0 | equivalent | pass |
+| `kg_dfe` | 14,495 | +381.4 | +847.4 | +47.4 | +22.0 | 0 | equivalent | pass |
+| `kg_mitig` | 59,626 | +268.6 | +442.3 | +45.2 | +17.3 | 0 | equivalent | pass |
+| `kg_ring` | 3,618 | +514.6 | +565.7 | +39.7 | +18.0 | 0 | equivalent | pass |
+| `kg_regs` | 32,819 | +573.0 | +796.3 | +43.5 | +12.2 | 0 | equivalent | pass |
+| `kg_dma` | 23,161 | +209.0 | +420.9 | +14.5 | +15.9 | 0 | equivalent | pass |
+| `kg_cmdq` | 27,422 | +307.5 | +729.8 | +62.6 | +18.6 | 0 | equivalent | pass |
+| `kg_sched` | 75,825 | +53.6 | +304.7 | +28.0 | +13.1 | 0 | equivalent | pass |
+| `kg_loop` | 57,046 | +101.3 | +340.0 | +30.5 | +10.5 | 0 | equivalent | pass |
+| `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
+| `kg_corr` | 123,149 | +81.0 | +325.0 | +22.5 | +17.4 | 0 | equivalent | pass |
+| `kg_acq_glue` | 1,670 | +422.8 | +554.9 | +69.1 | +46.8 | 0 | equivalent | pass |
+| `kg_clear_tree` (26 copies) | 52 | +1,058.8 | +1,152.7 | +54.5 | +55.3 | 0 | equivalent | pass |
+| `kg_acq_control_path` | 13,108 | +351.0 | +478.7 | +22.2 | +15.7 | 0 | equivalent | pass |
+| `kg_acq_cache` | 3,931 | +143.9 | +397.1 | +38.1 | +13.8 | 0 | equivalent | pass |
+| `kg_acq_doppler` | 1,946 | +741.4 | +1,046.6 | +20.2 | +24.1 | 0 | equivalent | pass |
+| `kg_acq_replica` | 4,121 | +261.4 | +722.3 | +25.3 | +26.0 | 0 | equivalent | pass |
+| `kg_acq_fft_forward` | 135,489 | +390.5 | +773.3 | +37.5 | +13.7 | 0 | equivalent | pass |
+| `kg_acq_spectrum` | 4,382 | +129.4 | +389.1 | +12.9 | +22.3 | 0 | equivalent | pass |
+| `kg_acq_spectrum_build` | 3,382 | +370.9 | +778.0 | +3.3 | +20.8 | 0 | equivalent | pass |
+| `kg_acq_fft_inverse` | 135,789 | +419.9 | +745.5 | +40.1 | +14.1 | 0 | equivalent | pass |
+| `kg_acq_power` | 3,957 | +555.8 | +1,126.5 | +7.9 | +23.6 | 0 | equivalent | pass |
+| `kg_acq_accum` | 5,707 | +374.7 | +496.1 | +25.6 | +12.9 | 0 | equivalent | pass |
+| `kg_acq_peak` | 7,840 | +270.6 | +471.8 | +26.7 | +22.5 | 0 | equivalent | pass |
+| `kg_time` | 25,869 | +235.3 | +652.3 | +22.9 | +16.8 | 0 | equivalent | pass |
+| `kg_load_select` | 70 | +487.3 | +593.4 | +171.4 | +122.6 | 0 | equivalent | pass |
 
 ## Known issues
 
@@ -169,19 +169,21 @@ hold by 2.2 ps at the fast corner.
   `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
   runs 11 short top rows; the other top rows, the further parameter sets and
   the model rows are not counted. The loop proof is bounded at depth 112.
-- `make synth` of the whole top (974,434 cells) is constrained with a
+- `make synth` of the whole top (978,775 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  netlist as written then meets 575 MHz by 54.2 ps and the layout estimate
-  by 170 ps. The worst paths as written are the loop filter's multiplier
-  slices (+54.2 ps at 575 MHz), the notch estimate and tone products
-  (+71 to +79) and the replica window's chip queue (+85). The unit
+  layout estimate then meets 575 MHz by 173 ps, but the netlist as written
+  misses it by 3.5 ps, a miss that is not fixed in this tree. The worst
+  paths as written are the replica window's pilot code source, from its
+  state register to its segment offset and count (-3.5 to +65 ps at
+  575 MHz), and the notch tone products (+44 to +67). The replica's RTL is
+  the same as in the run before, which met 575 MHz as written by 54.2 ps,
+  with the loop filter's multiplier worst. The port drive and load of the
+  constraints were added between the two runs. The unit
   constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`) carry
-  no such margin. Alone and without it, the engine with the replica had
-  -33.9 ps as written (+28 by the estimate, 123,301 cells), the scheduler
-  +112.5 (+37.8), the mitigation +73.0 and the loop +89.4. Results of nearly
-  the same RTL moved by 100 to 200 ps between runs, so these margins are
-  not stable.
+  no such margin, and their units were not synthesized alone on this tree
+  apart from `make pnr`. Results of nearly the same RTL have moved by 100
+  to 200 ps between runs, so these margins are not stable.
   The acquisition engine, the mitigation (restart to 1,071 endpoints), the
   loop, the scheduler and the time unit take their clears through
   registered trees (`kg_clear_tree`). The acquisition's job sequencer takes
@@ -189,11 +191,12 @@ hold by 2.2 ps at the fast corner.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` was run unit by unit on this tree, not in one call. The
-  transforms (135,567 and 135,737 cells) are above the size at which a 6 GB equivalence job answers, and each
-  needs about 8 GB. Detailed routing of the inverse transform still had
-  316 violations at pin edges of three register-file macros in its fourth
-  pass, which the fifth cleared, and their cause was not found. The ports
+- `make pnr` was run unit by unit, in four calls on three checkouts, not in
+  one call. The transforms (135,489 and 135,789 cells) are above the size at
+  which a 6 GB equivalence job answers, and they are given 10 GB. Detailed
+  routing of the forward and inverse transforms took seven and eight passes
+  to reach no violation. The port drive and load are assumed values, not
+  figures of an SoC floorplan. The ports
   of a unit are timed against a virtual clock that follows the unit's own
   clock tree, but with one latency for both corners, so outputs are padded
   at the fast corner for the spread between the corners. The register
@@ -202,8 +205,12 @@ hold by 2.2 ps at the fast corner.
   every track on a smaller die. The fast-corner cell library has no A-to-Y
   arc on some XOR2 and XNOR2 cells, which the timer passes by, so paths
   through those arcs are not timed at that corner.
-- `make gates` runs the synthesized netlist of the layout build, not the
-  routed one, without delays, and only one top-level test
+- `make gates` was not run on this tree, because its synthesis of the
+  layout build did not fit the time of this work beside the layout runs.
+  Its last run, on the tree before the status record FIFO, the resume point
+  of a cut block, the TIC request count and the port drive and load,
+  passed with 768,433 cells. It runs the synthesized netlist of the layout
+  build, not the routed one, without delays, and only one top-level test
   (`top_register_map`). Its reset check starts both resets together from
   power-up. A run of it found the command queue using unwritten RAM words
   and unreset registers in its control path, now fixed and asserted known
@@ -229,6 +236,24 @@ hold by 2.2 ps at the fast corner.
   waits for the reduction of the slewed secondary index, up to about 7
   cycles when the epoch end is far, which the occupancy rows include but no
   row measures alone.
+- Command status records that wait for the dump ring are held in a FIFO of
+  256 records, four register-file macros more in `kg_cmdq`, and count in
+  `CMD_LEVEL` until they leave it. 256 waiting records drain in about
+  11,500 cycles (80% of an L5/E5a block), and stage answers and STARTs wait
+  behind them. No row measures this drain. After a restart, a channel whose
+  START was still queued or being positioned stays active in `CH_STATE`
+  until its START has been positioned (up to about 1,030 core cycles for
+  each START ahead of it), and is halted then. The order of a channel-stop
+  record against the channel's waiting status records rests on the stage
+  request that a started channel keeps outstanding, which the assertions
+  `a_stop_after_answer` and `a_request_after_result` check and
+  `top_queue_held_restart` runs for restarts only, not for an overrun at
+  the first dispatch or a STOP.
+- A `TIC_NEXT_HI` write that meets a restart (section 12) and a `TIC_NOW`
+  that waits behind other TIC requests (section 11.1) are run by the unit
+  rows `time_tic_arm_replace` and `time_tic_now_burst` and by
+  `top_time_tic_burst`, but the arm write within 16 cycles of a restart is
+  run by no row.
 - The C/N0 estimator of section 6.6 is biased away from the set value in
   double precision as well as in the hardware (`top_loop_cn0_steps` reads
   45 dB-Hz for a set 27, double precision 44.87; `top_loop_pull_in` reads
