@@ -191,7 +191,7 @@ hold by 2.2 ps at the fast corner.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` was run unit by unit, in four calls on three checkouts, not in
+- `make pnr` was run unit by unit, in six calls on three checkouts, not in
   one call. The transforms (135,489 and 135,789 cells) are above the size at
   which a 6 GB equivalence job answers, and they are given 10 GB. Detailed
   routing of the forward and inverse transforms took seven and eight passes
