@@ -2347,6 +2347,14 @@ module tb_sched #(
     if (stops_by_reason[3] != stops_before) fail("a channel started after the restart stopped");
   endtask
 
+  function automatic int before_wrap();
+    int count = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (phase[channel] == CH_ACTIVE && shadow[channel].epoch[31]) count++;
+    end
+    return count;
+  endfunction
+
   // Epoch numbers that wrap from 2^32 - 1 to 0 in mid-run
   task automatic test_epoch_wrap();
     $display("tb_sched: epoch numbers across 2^32");
@@ -2362,12 +2370,17 @@ module tb_sched #(
     end
     boundary_percent = 100;
     loop_percent     = 60;
-    run_paced(8 * NUM_CHANNELS, 20);
+
+    // Long epochs need many blocks to reach the wrap, so run until every
+    // channel has passed it, within a bound
+    for (int round = 0; round < 64 && before_wrap() != 0; round++) begin
+      run_paced(8 * NUM_CHANNELS, 20);
+    end
     loop_percent     = 0;
     boundary_percent = 30;
     wait_idle(50000);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (phase[channel] == CH_ACTIVE && shadow[channel].epoch > 32'h10) begin
+      if (phase[channel] == CH_ACTIVE && shadow[channel].epoch[31]) begin
         fail($sformatf("ch %0d did not reach past the wrap (epoch %0d)", channel,
                        shadow[channel].epoch));
       end

@@ -1548,11 +1548,15 @@ module tb_time;
       @(posedge core_clk);
       now_low   = ceil8(tb_latest + 64 - 2);
       now_burst = 2;
+      // Writes one cycle apart hold the request high, with no clear and set
+      // in one time step, which one simulator resolved to the clear
       for (int write = 0; write < 3; write++) begin
         command.tic_now <= 1'b1;
         @(posedge core_clk);
-        command.tic_now <= 1'b0;
-        core_cycles(spacings[index] - 1);
+        if (spacings[index] > 1 || write == 2) begin
+          command.tic_now <= 1'b0;
+          core_cycles(spacings[index] - 1);
+        end
       end
       core_cycles(30);
       if (status.tic_pending != 2 || status.tic_number != 8'(number_before + 2)
