@@ -330,6 +330,9 @@ module tb_top;
   `include "top_queue_ring_held.svh"
   `include "top_queue_held_restart.svh"
   `include "top_channel_restart_mid_block.svh"
+  `include "top_queue_status_drain.svh"
+  `include "top_stop_order_held.svh"
+  `include "top_meet_ring_queue.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -346,6 +349,7 @@ module tb_top;
   `include "top_time_resets.svh"
   `include "top_time_restart_held.svh"
   `include "top_time_tic_burst.svh"
+  `include "top_time_arm_restart.svh"
   `include "top_notch_common.svh"
   `include "top_notch_cw.svh"
   `include "top_notch_pair.svh"
@@ -412,6 +416,9 @@ module tb_top;
       "top_queue_ring_held": test_queue_ring_held();
       "top_queue_held_restart": test_queue_held_restart();
       "top_channel_restart_mid_block": test_channel_restart_mid_block();
+      "top_queue_status_drain": test_queue_status_drain();
+      "top_stop_order_held": test_stop_order_held();
+      "top_meet_ring_queue": test_meet_ring_queue();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
@@ -427,6 +434,7 @@ module tb_top;
       "top_time_resets": test_time_resets();
       "top_time_restart_held": test_time_restart_held();
       "top_time_tic_burst": test_time_tic_burst();
+      "top_time_arm_restart": test_time_arm_restart();
       "top_notch_cw": test_notch_cw();
       "top_notch_sweep": test_notch_sweep();
       "top_notch_pair": test_notch_pair();

@@ -164,7 +164,9 @@ task automatic test_queue_status_drain();
   end else begin
     int unsigned after = 0;
 
-    foreach (drain_issue_cycle[k]) if (drain_issue_cycle[k] > enabled_at && k <= last_place) after++;
+    for (int k = 0; k <= last_place; k++) begin
+      if (drain_issue_cycle[k] > enabled_at) after++;
+    end
     $display("tb_top: drain of %0d status records: %0d cycles from the enable response to the write response of the last, %0d records written meanwhile",
              pushes, drain_response_cycle[last_place] - enabled_at, after);
   end

@@ -57,7 +57,8 @@ function automatic void order_expect(input int channel, input int tag, input int
   if (found.count != 1 || found.code != code) begin
     fail($sformatf("channel %0d, %s: tag %0d has %0d status records, last with code %0d, one of %0d expected",
                    channel, what, tag, found.count, found.code, code));
-  end else if ((side < 0 && found.place > stop_place) || (side > 0 && found.place < stop_place)) begin
+  end else if ((side < 0 && found.place > stop_place) ||
+               (side > 0 && found.place < stop_place)) begin
     fail($sformatf("channel %0d, %s: status %0d of tag %0d %s the channel-stop record", channel,
                    what, code, tag, side < 0 ? "after" : "before"));
   end
