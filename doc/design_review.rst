@@ -470,9 +470,10 @@ the following table.
        about 11,500 cycles, which no budget counted.
      - Minor
      - Section 12.5 of ``doc/architecture.rst`` counts it. The ring's slack
-       covers it, and no row measures it.
-     - none
-     - open
+       covers it.
+     - ``top_queue_status_drain`` measures 12,141 cycles from the ring's
+       enable to the last of 270 records, with no overrun
+     - passing
 
 Two further cases were worked and showed no fault. A restart that stops a
 channel whose START's APPLIED record still waits behind other records cannot

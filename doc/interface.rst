@@ -1223,9 +1223,10 @@ order against the channel's dumps is free.
 The queue holds 256 commands for all channels. ``CMD_LEVEL`` counts every
 pushed command that was not refused, whether it was queued or failed its
 entry checks, from its push until its status record leaves for the dump
-ring. A held dump ring
-therefore holds at most 256 status records, and further pushes return
-SLVERR. A status record that leaves during a push's write may or may not
+ring. Behind a held dump ring, pushes therefore return SLVERR once 256
+status records wait in the queue. Records that have already left wait in
+the ring's writer and no longer count, so a held ring can be owed a few
+more than 256. A status record that leaves during a push's write may or may not
 count in that push's full test. Entry checks and the queue-full test use the state after every
 earlier push, so two pushes are handled in the order of their write
 responses.

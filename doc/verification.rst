@@ -1151,8 +1151,9 @@ table with their tests.
      - ``cmdq_*``, ``top_interrupts``, ``top_queue_full``
      -
    * - Push to a full queue of a command that would fail its entry checks
-     - ``cmdq_*``, whose reference applies the full test first
-     - A directed case in ``top_queue_full``
+     - ``cmdq_*``, whose reference applies the full test first, and
+       ``top_meet_ring_queue`` at the top
+     -
    * - Two pushes for one channel
      - ``cmdq_*``
      -
@@ -1164,16 +1165,18 @@ table with their tests.
      - ``dma_*``, ``dma_full_error``, ``top_ring_full``
      -
    * - Records for a ring that firmware has disabled
-     - ``dma_*``
-     - A ``top_ring_full`` case
+     - ``dma_*``, ``top_meet_ring_queue`` (the dump ring held 36,000
+       cycles), ``top_queue_status_drain``
+     -
    * - AXI error on a ring write, and re-enable
      - ``dma_*``, ``top_ring_error``
      -
    * - ``ENABLE`` = 1 written to an enabled ring, or meeting a write error
-     - None
-     - ``dma_*`` case
+     - ``top_meet_ring_queue`` (writes to an enabled ring)
+     - ``dma_*`` case meeting a write error
    * - A channel whose next block is still being written
-     - ``top_channel_start_lanes``, ``corr_*``
+     - ``top_channel_start_lanes``, ``corr_*``, ``top_meet_ring_queue``
+       (starts inside the block being written)
      -
    * - Core reset during an AXI4 burst
      - ``dma_*``, ``top_resets``, ``top_resets_channels``
@@ -1336,7 +1339,7 @@ the following table.
 ----------------------
 
 The cases in the following table were run at the ports of the block against
-this specification, and each has unit and top-level rows of its own.
+this specification, and each has rows of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1370,6 +1373,11 @@ this specification, and each has unit and top-level rows of its own.
    * - ``TIC_NOW`` writes back to back, and quick re-arms
      - ``time_tic_now_burst``, ``time_tic_arm_replace``,
        ``top_time_tic_burst``
+   * - A ``TIC_NEXT_HI`` write swept across a restart
+     - ``top_time_arm_restart``, ``top_time_arm_restart_seed367``
+   * - 256 waiting status records drained, and stop records behind waiting
+       status records for a STOP and an overrun at the first dispatch
+     - ``top_queue_status_drain``, ``top_stop_order_held``
 
 3 Coverage closure
 ==================
@@ -1917,10 +1925,8 @@ The following is not covered by any test today.
 * No row runs four engines reading memory codes with slews at once, which
   can pass their share of the code-memory port.
 * Both waivers of the mutant table are used.
-* The tests named as planned in section 2, among them the wait of a channel
-  on an incomplete block, a push of a failing command to a full queue at the
-  top, a ring that firmware keeps disabled, and a write of ``ENABLE`` to an
-  enabled ring.
+* The tests named as planned in section 2, among them ``ENABLE`` written
+  to a ring as it meets a write error.
 * ``corr_ref.c`` and the channel model, ``loop_ref.c`` and the loop model,
   and ``notch_ref.c`` and the notch model are pairs of references for the
   same arithmetic, and no test compares them.

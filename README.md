@@ -250,20 +250,27 @@ hold by 2.2 ps at the fast corner.
   256 records, four register-file macros more in `kg_cmdq`, and count in
   `CMD_LEVEL` until they leave it. 256 waiting records drain in about
   11,500 cycles (80% of an L5/E5a block), and stage answers and STARTs wait
-  behind them. No row measures this drain. After a restart, a channel whose
+  behind them. `top_queue_status_drain` (`make test`) measured 12,141
+  cycles from the ring's enable to the last of 270 waiting records, with no
+  overrun. After a restart, a channel whose
   START was still queued or being positioned stays active in `CH_STATE`
   until its START has been positioned (up to about 1,030 core cycles for
   each START ahead of it), and is halted then. The order of a channel-stop
   record against the channel's waiting status records rests on the stage
   request that a started channel keeps outstanding, which the assertions
-  `a_stop_after_answer` and `a_request_after_result` check and
-  `top_queue_held_restart` runs for restarts only, not for an overrun at
-  the first dispatch or a STOP.
+  `a_stop_after_answer` and `a_request_after_result` check, and
+  `top_queue_held_restart` and `top_stop_order_held` run for a restart, a
+  STOP and an overrun at the first dispatch.
 - A `TIC_NEXT_HI` write that meets a restart (section 12) and a `TIC_NOW`
   that waits behind other TIC requests (section 11.1) are run by the unit
   rows `time_tic_arm_replace` and `time_tic_now_burst` and by
-  `top_time_tic_burst`, but the arm write within 16 cycles of a restart is
-  run by no row.
+  `top_time_tic_burst`. The arm write swept across a restart
+  (`top_time_arm_restart*`) is judged only where the ports fix the side of
+  the restart it falls on. Between the `ENABLE` write and the timebase
+  record's burst, either outcome is accepted, because the moment the
+  restart reaches the unit is not seen at the ports. A write 11 cycles
+  before the timebase interrupt was still moved to `C0`, and one from 7
+  cycles before it was taken as written.
 - The C/N0 estimator of section 6.6 is biased away from the set value in
   double precision as well as in the hardware (`top_loop_cn0_steps` reads
   45 dB-Hz for a set 27, double precision 44.87; `top_loop_pull_in` reads
