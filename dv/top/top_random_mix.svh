@@ -114,6 +114,9 @@ bit               mix_acq_done = 1'b0;
 bit               mix_backpressure_done = 1'b0;
 int unsigned      mix_resets = 0;
 int unsigned      mix_overruns_earlier = 0;
+int unsigned      mix_refused_cleared = 0;
+int unsigned      mix_overruns_cleared_low = 0;
+int unsigned      mix_overruns_cleared_high = 0;
 int unsigned      mix_captures = 0;
 int unsigned      mix_searches = 0;
 
@@ -1334,6 +1337,7 @@ endtask
 
 task automatic mix_final_checks();
   logic [31:0] value;
+  int unsigned overruns;
 
   for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
     longint unsigned limit = u_watchdog.cycles + 20 * DRAIN_INTERVAL_CYCLES;
@@ -1396,11 +1400,17 @@ task automatic mix_final_checks();
   u_axil.read_expect(REG_CMD_REFUSED, mix_refused);
   u_axil.read_expect(REG_OVERRUN_COUNT, mix_overruns_seen());
   u_axil.read_expect(REG_ACTIVE_CHANNELS, 32'h0);
+  // Only sources after the last INT_STATUS clear of the traffic are set. An
+  // overrun between the two count reads around that clear may show either way.
   u_axil.read(REG_INT_STATUS, value);
-  if (value[INT_OVERRUN] != (mix_overruns_seen() != 0) ||
-      value[INT_CMD_REFUSED] != (mix_refused != 0)) begin
-    fail($sformatf("INT_STATUS 0x%08h with %0d overruns and %0d refused pushes", value,
-                   mix_overruns_seen(), mix_refused));
+  overruns = mix_overruns_seen();
+  if ((overruns > mix_overruns_cleared_high && !value[INT_OVERRUN]) ||
+      (overruns == mix_overruns_cleared_low && value[INT_OVERRUN]) ||
+      value[INT_CMD_REFUSED] != (mix_refused != mix_refused_cleared)) begin
+    fail($sformatf(
+         "INT_STATUS 0x%08h with %0d overruns (%0d to %0d before the last clear) and %0d refused pushes (%0d before it)",
+         value, overruns, mix_overruns_cleared_low, mix_overruns_cleared_high, mix_refused,
+         mix_refused_cleared));
   end
   if (kgm_chan_queue_level() != 0) begin
     fail($sformatf("the model still holds %0d queued commands", kgm_chan_queue_level()));
@@ -1485,6 +1495,9 @@ task automatic mix_core_reset();
   end
   mix_accepted = 0;
   mix_refused = 0;
+  mix_refused_cleared = 0;
+  mix_overruns_cleared_low = 0;
+  mix_overruns_cleared_high = 0;
   mix_archived_statuses = 0;
   mix_overruns_earlier += mix_archived_overruns;
   mix_archived_overruns = 0;

@@ -45,10 +45,13 @@ endtask
 
 // Restart by SAMPLE_CTRL.ENABLE with channels running. Each stops with
 // TIMEBASE, or with COMMAND where its STOP came first, and the runs close
-// and start again in the traffic that follows.
+// and start again in the traffic that follows. Opening the timebase clears
+// every INT_STATUS bit, so the final checks take the refusals and overruns
+// counted around that clear.
 task automatic mix_timebase_restart();
   int running[$];
   bit ok;
+  logic [31:0] overruns;
 
   mix_background_stop();
   foreach (mix_used[k]) if (mix_running(mix_used[k])) running.push_back(mix_used[k]);
@@ -57,7 +60,12 @@ task automatic mix_timebase_restart();
   u_axil.write(REG_SAMPLE_CTRL, 32'h0);
   wait_core(200);
   feed_running = 1'b0;
+  u_axil.read(REG_OVERRUN_COUNT, overruns);
+  mix_overruns_cleared_low = overruns;
   fw_open_timebase(timebase_count);
+  u_axil.read(REG_OVERRUN_COUNT, overruns);
+  mix_overruns_cleared_high = overruns;
+  mix_refused_cleared = mix_refused;
   time_note_restart();
   time_tic_watch  = 1'b1;
   time_drain_hold = 1'b0;
