@@ -689,15 +689,27 @@ function automatic void match_channel(input int channel);
   end
 endfunction
 
-// An overrun needs the slot of the channel's next block, or of the block it
-// was reading, to have been written again. The samples fed by the time the
-// record is read can only be ahead of the ring at the overrun, so block k
-// can have been overwritten only once block k + 8 was fed.
+// An overrun needs the channel's next block, or the block it was reading, to
+// have left the intact window. Block k can have been written over only once
+// block k + 8 was fed, and the samples fed by the time the record is read can
+// only be ahead of the ring at the overrun. A block whose first sample came
+// before the restart count was never complete in the timebase. A record read
+// after a later restart is judged against that restart, which only widens
+// what is taken as lost.
 function automatic void check_overrun_loss(input int channel, input record_t stop);
-  longint unsigned fed = feed_newest[plans[channel].band];
+  int              band = plans[channel].band;
+  longint unsigned fed = feed_newest[band];
   longint unsigned next = stop_next_sample(stop);
+  longint unsigned first_sample;
+  longint unsigned first_block;
 
   if (next == 0) return;
+
+  // First complete block of the timebase
+  first_sample = (timebase_count + BAND_DECIMATION[band] - 1) / BAND_DECIMATION[band];
+  first_block  = (first_sample + BLOCK_SAMPLES - 1) / BLOCK_SAMPLES;
+  if (next / BLOCK_SAMPLES < first_block) return;
+
   if (longint'((next - 1) / BLOCK_SAMPLES) > longint'(fed / BLOCK_SAMPLES) - RING_BLOCK_SLOTS) begin
     fail($sformatf(
          "channel %0d: %s, while sample %0d was the newest fed, so no block it reads was lost",

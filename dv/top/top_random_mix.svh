@@ -480,9 +480,9 @@ task automatic mix_start(input int channel);
     start = future_start(band, 1 + $urandom_range(2), $urandom_range(7));
   end
 
-  // The overrun check of the scoreboard takes every lost block as written
-  // over, so no start is placed before the first complete block after a
-  // restart.
+  // After a restart by ENABLE, starts are kept off the blocks before the
+  // first complete block, so that those runs correlate. A start after the
+  // core reset can still fall there and stop with OVERRUN at once.
   if (!stale && mix_timebase_restarts != 0) begin
     longint unsigned first_whole = (timebase_count / BAND_DECIMATION[band] / BLOCK_SAMPLES + 2) *
         BLOCK_SAMPLES;
