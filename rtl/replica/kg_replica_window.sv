@@ -64,7 +64,7 @@ module kg_replica_window
   logic             [CODE_LENGTH_W-1:0] start_chip_q;
   component_state_t                     start_pilot_q;
   component_state_t                     start_data_q;
-  logic                                 source_load;
+  logic                                 source_load_q;
   logic             [       FILL_W-1:0] filled_q;
   logic             [       SHIFTS-1:0] shift;
   logic                                 fill_go;
@@ -141,14 +141,32 @@ module kg_replica_window
   // Window state
   // ==========================================================================
 
-  assign source_load = (state_q == WINDOW_SECONDARY) && (secondary_arrived_q == 2'b11);
+  // The source load is formed a cycle ahead from the arriving secondary
+  // words. It gates every load mux of both sources and their memory
+  // requests, so it must come straight from a register.
+  logic [1:0] secondary_arriving;
+
+  always_comb begin
+    for (int component = 0; component < 2; component++) begin
+      secondary_arriving[component] = fetch_rsp_valid[component] && (secondary_discard_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || load) begin
+      source_load_q <= 1'b0;
+    end else begin
+      source_load_q <= (state_q == WINDOW_SECONDARY) && !source_load_q &&
+          ((secondary_arrived_q | secondary_arriving) == 2'b11);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state_q <= WINDOW_IDLE;
     end else if (load) begin
       state_q <= WINDOW_SECONDARY;
-    end else if (source_load) begin
+    end else if (source_load_q) begin
       state_q <= WINDOW_FILL;
     end else if (fill_go && (filled_q == FILL_W'(WINDOW_CHIPS - 4))) begin
       state_q <= WINDOW_READY;
@@ -182,7 +200,7 @@ module kg_replica_window
       .lfsr2           (cfg_q.pilot.lfsr2),
       .base            (cfg_q.pilot.base),
       .secondary_word  (pilot_secondary_q),
-      .load            (source_load),
+      .load            (source_load_q),
       .start_chip      (start_chip_q),
       .load_state      (start_pilot_q),
       .head_value      (pilot_value),
@@ -210,7 +228,7 @@ module kg_replica_window
       .lfsr2           (cfg_q.data.lfsr2),
       .base            (cfg_q.data.base),
       .secondary_word  (data_secondary_q),
-      .load            (source_load),
+      .load            (source_load_q),
       .start_chip      (start_chip_q),
       .load_state      (start_data_q),
       .head_value      (data_value),
@@ -255,7 +273,7 @@ module kg_replica_window
   assign tail_advance = (state_q == WINDOW_READY) ? advance : SHIFTS'(1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || load || source_load) begin
+    if (!rst_n || clear || load || source_load_q) begin
       filled_q <= '0;
     end else if (fill_go) begin
       filled_q <= filled_q + FILL_W'(4);
@@ -279,7 +297,7 @@ module kg_replica_window
   end
 
   always_ff @(posedge clk) begin
-    if (!(load || source_load)) begin
+    if (!(load || source_load_q)) begin
       for (int chips = 0; chips < SHIFTS; chips++) begin
         if (shift[chips]) begin
           pilot_window <= pilot_shifted[chips];

@@ -11,6 +11,7 @@ module kg_replica_window_checker #(
 
     input logic              load,
     input logic              source_load,
+    input logic              all_arrived,
     input logic              filling,
     input logic              ready,
     input logic [SHIFTS-1:0] shift,
@@ -29,6 +30,11 @@ module kg_replica_window_checker #(
   a_load_no_shift :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
                    (load || source_load) |-> (shift == SHIFTS'(1)));
+
+  // The registered source load must match the state and arrivals it was
+  // formed ahead of
+  a_source_load_on_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) source_load == all_arrived);
 
   // ==========================================================================
   // Passes
