@@ -205,21 +205,25 @@ module kg_replica
   // window at a primary wrap. Every requester keeps at most two reads open,
   // so none waits long.
   localparam int SLOT_REQUESTERS = FETCHES * WINDOWS;
+  localparam int SLOT_REQUESTER_W = $clog2(SLOT_REQUESTERS);
 
-  logic                                       priority_slot_q;
-  logic [      SLOTS-1:0]                     slot_requesting;
-  logic [ REQUESTERS-1:0]                     candidate;
-  logic [ REQUESTERS-1:0]                     request_valid;
-  logic [ REQUESTERS-1:0][CODEMEM_ADDR_W-1:0] request_addr;
-  logic [ REQUESTERS-1:0]                     grant;
-  logic [REQUESTER_W-1:0]                     grant_index;
-  logic [ REQUESTERS-1:0]                     response_valid;
-  logic                                       route_full;
-  logic [ROUTE_DEPTH-1:0][   REQUESTER_W-1:0] route_q;
-  logic [    ROUTE_W-1:0]                     route_write_q;
-  logic [    ROUTE_W-1:0]                     route_read_q;
-  logic [      ROUTE_W:0]                     route_count_q;
-  logic                                       issued;
+  logic                                         priority_slot_q;
+  logic [      SLOTS-1:0]                       slot_requesting;
+  logic [      SLOTS-1:0][ SLOT_REQUESTERS-1:0] slot_first;
+  logic [      SLOTS-1:0][SLOT_REQUESTER_W-1:0] slot_first_index;
+  logic                                         chosen_slot;
+  logic                                         request_open;
+  logic [ REQUESTERS-1:0]                       request_valid;
+  logic [ REQUESTERS-1:0][  CODEMEM_ADDR_W-1:0] request_addr;
+  logic [ REQUESTERS-1:0]                       grant;
+  logic [REQUESTER_W-1:0]                       grant_index;
+  logic [ REQUESTERS-1:0]                       response_valid;
+  logic                                         route_full;
+  logic [ROUTE_DEPTH-1:0][     REQUESTER_W-1:0] route_q;
+  logic [    ROUTE_W-1:0]                       route_write_q;
+  logic [    ROUTE_W-1:0]                       route_read_q;
+  logic [      ROUTE_W:0]                       route_count_q;
+  logic                                         issued;
 
   assign request_valid = fetch_valid;
   assign request_addr  = fetch_addr;
@@ -233,36 +237,43 @@ module kg_replica
     end
   end
 
+  // Each slot finds its first requester while the slot is chosen, and the
+  // memory request is raised from any requester at all, so neither waits
+  // for the other.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_requesting[slot] = |request_valid[slot*SLOT_REQUESTERS+:SLOT_REQUESTERS];
-    end
-    candidate = request_valid;
-    if (slot_requesting[priority_slot_q]) begin
-      for (int requester = 0; requester < REQUESTERS; requester++) begin
-        if ((requester / SLOT_REQUESTERS) != int'(priority_slot_q)) begin
-          candidate[requester] = 1'b0;
+      slot_requesting[slot]  = |request_valid[slot*SLOT_REQUESTERS+:SLOT_REQUESTERS];
+      slot_first[slot]       = '0;
+      slot_first_index[slot] = '0;
+      for (int requester = SLOT_REQUESTERS - 1; requester >= 0; requester--) begin
+        if (request_valid[slot*SLOT_REQUESTERS+requester]) begin
+          slot_first[slot]            = '0;
+          slot_first[slot][requester] = 1'b1;
+          slot_first_index[slot]      = SLOT_REQUESTER_W'(requester);
         end
       end
     end
+
+    chosen_slot = priority_slot_q;
+    if (!slot_requesting[priority_slot_q]) begin
+      chosen_slot = !priority_slot_q;
+    end
   end
 
   always_comb begin
-    grant       = '0;
-    grant_index = '0;
-    for (int requester = REQUESTERS - 1; requester >= 0; requester--) begin
-      if (candidate[requester]) begin
-        grant            = '0;
-        grant[requester] = 1'b1;
-        grant_index      = REQUESTER_W'(requester);
-      end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      grant[slot*SLOT_REQUESTERS+:SLOT_REQUESTERS] =
+          (chosen_slot == 1'(slot)) ? slot_first[slot] : '0;
     end
+    grant_index  = {chosen_slot, slot_first_index[chosen_slot]};
+    request_open = 1'b1;
     if (route_full || !rst_n) begin
-      grant = '0;
+      grant        = '0;
+      request_open = 1'b0;
     end
   end
 
-  assign codemem.req_valid = (grant != '0);
+  assign codemem.req_valid = request_open && (request_valid != '0);
   assign codemem.req_write = 1'b0;
   assign codemem.req_addr  = request_addr[grant_index];
   assign codemem.req_wdata = '0;
