@@ -16,6 +16,7 @@ module kg_replica_checker #(
     input logic                memory,
     input logic                read_index,
     input logic [SEGMENTS-1:0] read_select,
+    input logic                free_ready,
     input logic [ COUNT_W-1:0] count,
     input logic [  SHIFTS-1:0] take_select
 );
@@ -27,6 +28,11 @@ module kg_replica_checker #(
   a_read_select_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n || clear || load)
                    read_select == (SEGMENTS'(1) << read_index));
+
+  // The next free segment is rewritten in every cycle, so it must never
+  // hold a word that is still being unloaded
+  a_free_segment_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || load) !free_ready);
 
   // ==========================================================================
   // Chip take

@@ -357,7 +357,10 @@ module kg_replica_source
         segment_count_q[segment]  <= segment_count_q[segment] - SEGMENT_W'(unload);
       end
     end
-    if (fetch_take) begin
+    // The next free segment takes the size of the pending request in every
+    // cycle and keeps it once the request is taken. The grant arrives late
+    // through two arbiters, so it is kept off these registers.
+    if (allocated_q < 2'(SEGMENTS)) begin
       segment_offset_q[alloc_index_q] <= fetch_offset;
       segment_count_q[alloc_index_q]  <= fetch_count;
     end
