@@ -239,7 +239,8 @@ module kg_replica
 
   // Each slot finds its first requester while the slot is chosen, and the
   // memory request is raised from any requester at all, so neither waits
-  // for the other.
+  // for the other. A restart blocks the request here and not at the
+  // requesters, which keeps it off the address select.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_requesting[slot]  = |request_valid[slot*SLOT_REQUESTERS+:SLOT_REQUESTERS];
@@ -273,7 +274,7 @@ module kg_replica
     end
   end
 
-  assign codemem.req_valid = request_open && (request_valid != '0);
+  assign codemem.req_valid = request_open && !clear && (request_valid != '0);
   assign codemem.req_write = 1'b0;
   assign codemem.req_addr  = request_addr[grant_index];
   assign codemem.req_wdata = '0;

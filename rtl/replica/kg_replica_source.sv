@@ -298,7 +298,7 @@ module kg_replica_source
   assign word_room         = SEGMENT_W'(CODEMEM_W) - SEGMENT_W'(fetch_offset);
   assign fetch_ends_period = (period_room_q <= CHIP_SUM_W'(word_room));
   assign fetch_count       = fetch_ends_period ? SEGMENT_W'(period_room_q) : word_room;
-  assign fetch_valid       = memory && active_q && !load && !clear && (allocated_q < 2'(SEGMENTS));
+  assign fetch_valid       = memory && active_q && !load && (allocated_q < 2'(SEGMENTS));
   assign fetch_take        = fetch_valid && fetch_ready;
   assign response_kept     = fetch_rsp_valid && (discard_q == '0);
 

@@ -86,9 +86,9 @@ module kg_replica_window
   end
 
   assign fetch_valid[FETCH_PILOT_SECONDARY] = (state_q == WINDOW_SECONDARY) &&
-      !secondary_requested_q[0] && !clear;
+      !secondary_requested_q[0];
   assign fetch_valid[FETCH_DATA_SECONDARY] = (state_q == WINDOW_SECONDARY) &&
-      !secondary_requested_q[1] && !clear;
+      !secondary_requested_q[1];
   assign fetch_addr[FETCH_PILOT_SECONDARY] = cfg_q.pilot.secondary_word;
   assign fetch_addr[FETCH_DATA_SECONDARY] = cfg_q.data.secondary_word;
 
