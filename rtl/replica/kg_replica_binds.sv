@@ -16,6 +16,7 @@ bind kg_replica_source kg_replica_checker #(
     .read_index (read_index_q),
     .read_select(read_select_q),
     .free_ready ((allocated_q < 2'(SEGMENTS)) && segment_ready_q[alloc_index_q]),
+    .start_held (load_position_q == load_position),
     .count      (count_q),
     .take_select(take_select)
 );

@@ -17,6 +17,7 @@ module kg_replica_checker #(
     input logic                read_index,
     input logic [SEGMENTS-1:0] read_select,
     input logic                free_ready,
+    input logic                start_held,
     input logic [ COUNT_W-1:0] count,
     input logic [  SHIFTS-1:0] take_select
 );
@@ -33,6 +34,11 @@ module kg_replica_checker #(
   // hold a word that is still being unloaded
   a_free_segment_idle :
   assert property (@(posedge clk) disable iff (!rst_n || clear || load) !free_ready);
+
+  // The start position is registered a cycle ahead of the load, so the job
+  // inputs must not change in the cycle before it
+  a_start_held_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) load |-> start_held);
 
   // ==========================================================================
   // Chip take

@@ -253,12 +253,22 @@ module kg_replica_source
     return position;
   endfunction
 
+  // The start position is registered from the job inputs in every cycle.
+  // They are held for at least a cycle before a load, and the register
+  // keeps its adders apart from those of the running fetch position, which
+  // waits for the late grant.
   position_t load_position;
+  position_t load_position_q;
 
   assign load_position = position_at(start_chip, length, base);
-  assign load_to_wrap = load_position.to_wrap;
 
-  assign tail_state = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
+  always_ff @(posedge clk) begin
+    load_position_q <= load_position;
+  end
+
+  assign load_to_wrap = load_position_q.to_wrap;
+
+  assign tail_state   = '{lfsr1: tail_q.lfsr1, lfsr2: tail_q.lfsr2, secondary: tail_q.secondary};
 
   // ==========================================================================
   // Memory fetch
@@ -343,8 +353,8 @@ module kg_replica_source
 
   always_ff @(posedge clk) begin
     if (load) begin
-      fetch_bit_q   <= load_position.fetch_bit;
-      period_room_q <= load_position.period_room;
+      fetch_bit_q   <= load_position_q.fetch_bit;
+      period_room_q <= load_position_q.period_room;
     end else if (fetch_take) begin
       fetch_bit_q   <= fetch_ends_period ? base : {fetch_addr + 1'b1, WORD_OFFSET_W'(0)};
       period_room_q <= fetch_ends_period ? length_q : period_room_q - CHIP_SUM_W'(word_room);
