@@ -15,6 +15,8 @@ bind kg_replica_source kg_replica_checker #(
     .memory     (memory && active_q),
     .read_index (read_index_q),
     .read_select(read_select_q),
+    .free_ready ((allocated_q < 2'(SEGMENTS)) && segment_ready_q[alloc_index_q]),
+    .start_held (load_position_q == load_position),
     .count      (count_q),
     .take_select(take_select)
 );
@@ -26,7 +28,8 @@ bind kg_replica_window kg_replica_window_checker #(
     .rst_n      (rst_n),
     .clear      (clear),
     .load       (load),
-    .source_load(source_load),
+    .source_load(source_load_q),
+    .all_arrived((state_q == WINDOW_SECONDARY) && (secondary_arrived_q == 2'b11)),
     .filling    (state_q == WINDOW_FILL),
     .ready      (ready),
     .shift      (shift),
