@@ -102,35 +102,49 @@ module kg_loop_cordic
   // of the OR of both, so no compare is needed ahead of the priority encoder.
   // The shift is taken in two stages, whole bytes first, so that neither has
   // the shift amount's wide fan-out ahead of a full barrel shifter.
+  localparam int OPERANDS = 2;
+
   lane_t                     length_lane_q;
+  logic        [SHIFT_W-1:0] length;
+  logic signed [SHIFT_W-1:0] left;
   logic signed [SHIFT_W-1:0] left_q;
   lane_t                     coarse_q;
   lane_t                     normal_q;
 
+  // Each operand's shifter reads its own copy of the shift controls, the
+  // right shift apart from the left. One register driving both shifters
+  // through its negation was the slowest path of the unit. The copies are
+  // kept apart by dont_touch, or synthesis merges them.
+  (* dont_touch = "true" *)
+  logic                      right_q     [OPERANDS];
+  (* dont_touch = "true" *)
+  logic        [SHIFT_W-1:0] right_by_q  [OPERANDS];
+  (* dont_touch = "true" *)
+  logic        [SHIFT_W-1:0] left_bytes_q[OPERANDS];
+
+  assign length = SHIFT_W'(bit_length(64'(quadrant_q.x | other_q)));
+  assign left   = SHIFT_W'(32) - length;
+
   always_ff @(posedge clk) begin
     length_lane_q <= quadrant_q;
-    left_q        <= SHIFT_W'(32) - SHIFT_W'(bit_length(64'(quadrant_q.x | other_q)));
+    left_q        <= left;
+    for (int operand = 0; operand < OPERANDS; operand++) begin
+      right_q[operand]      <= left[SHIFT_W-1];
+      right_by_q[operand]   <= length - SHIFT_W'(32);
+      left_bytes_q[operand] <= {left[SHIFT_W-1:3], 3'b000};
+    end
   end
 
   // Coarse step, the whole right shift or the left shift in bytes
-  logic [SHIFT_W-1:0] right;
-  logic [SHIFT_W-1:0] left_bytes;
-
-  assign right      = -left_q;
-  assign left_bytes = {left_q[SHIFT_W-1:3], 3'b000};
-
   lane_t coarse;
 
   always_comb begin
     coarse       = length_lane_q;
     coarse.shift = left_q;
-    if (left_q[SHIFT_W-1]) begin
-      coarse.x = length_lane_q.x >>> right;
-      coarse.y = length_lane_q.y >>> right;
-    end else begin
-      coarse.x = length_lane_q.x <<< left_bytes;
-      coarse.y = length_lane_q.y <<< left_bytes;
-    end
+    coarse.x     = right_q[0] ? length_lane_q.x >>> right_by_q[0] :
+        length_lane_q.x <<< left_bytes_q[0];
+    coarse.y     = right_q[1] ? length_lane_q.y >>> right_by_q[1] :
+        length_lane_q.y <<< left_bytes_q[1];
   end
 
   always_ff @(posedge clk) begin
