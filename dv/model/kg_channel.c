@@ -1709,15 +1709,22 @@ void kgm_chan_stop(int channel, int reason, unsigned long long next_index)
          * itself at the same sample */
         if (reason == run->stop_reason && next_index == run->stop_next)
             return;
-        model_error("stop reported for a channel the model has idle", channel);
-        return;
+
+        /* The model applies a STOP as soon as its samples are fed, while the
+         * hardware can stop earlier on samples it never correlated: behind a
+         * held ring, or in a block a restart left incomplete. Such a run is
+         * taken back to the reported sample like an active one. */
+        if (run->stop_reason != KGC_STOP_COMMAND || next_index >= run->stop_next) {
+            model_error("stop reported for a channel the model has idle", channel);
+            return;
+        }
     }
     if (next_index < ch->start_index) {
         model_error("stop reported before the start sample", channel);
         return;
     }
 
-    if (run->phase.n > next_index) {
+    if (!run->active || run->phase.n > next_index) {
         int answered = ch->tic_answered && ch->tic_latest < next_index;
 
         position = checkpoint_find_sample(ch, next_index);
