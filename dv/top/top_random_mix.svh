@@ -20,6 +20,8 @@ localparam int MIX_LOAD_FIRST_WORD = 256;
 localparam longint unsigned MIX_FILL_RETRY_CYCLES = 50_000;
 localparam int MIX_STALE_BLOCKS_MIN = 9;
 localparam int MIX_STALE_BLOCKS_MAX = 13;
+localparam longint unsigned MIX_STALE_RETRY_CYCLES = 2_000_000;
+localparam int MIX_STALE_RETRY_INTERVAL = 5_000;
 localparam int MIX_HOLD_BLOCKS_MIN = 10;
 localparam int MIX_HOLD_BLOCKS_MAX = 16;
 localparam int MIX_HOLDS_MAX = 3;
@@ -1274,6 +1276,20 @@ task automatic mix_stale_round();
   mix_restarts++;
 endtask
 
+// The queue filled in the traffic can stay full until the traffic ends,
+// behind channels with long epochs, and refuse every START of the stale
+// round. The round is then tried again whenever the queue has room.
+task automatic mix_stale_retry();
+  longint unsigned limit = u_watchdog.cycles + MIX_STALE_RETRY_CYCLES;
+  logic [31:0] level;
+
+  while (mix_stale_count == 0 && u_watchdog.cycles < limit) begin
+    u_axil.read(REG_CMD_LEVEL, level);
+    if (level < COMMAND_QUEUE_DEPTH) mix_stale_round();
+    if (mix_stale_count == 0) wait_core(MIX_STALE_RETRY_INTERVAL);
+  end
+endtask
+
 // STOPs on every running channel, once its near commands are settled
 task automatic mix_stop_all(output bit ok);
   ok = 1'b1;
@@ -1563,6 +1579,7 @@ task automatic test_random_mix(input bit with_reset);
   end else begin
     mix_traffic(mix_traffic_cycles);
   end
+  if (mix_stale_starts) mix_stale_retry();
   mix_background_stop();
   if (mix_early_stops) $display("tb_top: %0d STOPs for the start epoch", mix_early_stop_count);
   if (mix_tics && time_periodic) time_tic_ctrl(1'b0);
