@@ -105,9 +105,9 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +173 ps (978,775 cells): +23 ps beyond the 150 ps setup margin of the constraints, on an engine's accumulator | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | **missed**: -3.5 ps, that is -153.5 ps against the period less the 150 ps setup margin, on the replica window's pilot code source | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | not run on this tree (see the known issues) | `make gates` |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +162 ps (977,312 cells): +12 ps beyond the 150 ps setup margin of the constraints, on the replica window's code walk | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +12.0 ps, that is -138.0 ps against the period less the 150 ps setup margin, on the replica window's pilot code count | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (774,054 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
@@ -123,9 +123,10 @@ is wiring. The two transforms are compared with a 10 GB budget
 (`tools/README.rst`). Every input port of a unit is driven by a
 `BUFx2_ASAP7_75t_R` and every output port carries 4 fF, in `syn/unit.sdc`
 as in `syn/constraints.sdc`. The runs gave the results in the following
-table, with slack in picoseconds. Each unit was run in one of three
+table, with slack in picoseconds. Each unit was run in one of five
 checkouts taken during this tree's work, and the synthesized files of every
-unit are the same in that checkout as in this tree. The scheduler is
+unit are the same in that checkout as in this tree. The engine and the loop
+were laid out again after their retiming. The scheduler is
 repaired for hold with a margin of 15 ps, after a run without it missed
 hold by 2.2 ps at the fast corner.
 
@@ -139,9 +140,9 @@ hold by 2.2 ps at the fast corner.
 | `kg_dma` | 23,161 | +209.0 | +420.9 | +14.5 | +15.9 | 0 | equivalent | pass |
 | `kg_cmdq` | 27,422 | +307.5 | +729.8 | +62.6 | +18.6 | 0 | equivalent | pass |
 | `kg_sched` | 75,825 | +53.6 | +304.7 | +28.0 | +13.1 | 0 | equivalent | pass |
-| `kg_loop` | 57,046 | +101.3 | +340.0 | +30.5 | +10.5 | 0 | equivalent | pass |
+| `kg_loop` | 57,233 | +115.2 | +358.7 | +24.9 | +15.1 | 0 | equivalent | pass |
 | `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
-| `kg_corr` | 123,149 | +81.0 | +325.0 | +22.5 | +17.4 | 0 | equivalent | pass |
+| `kg_corr` | 123,127 | +195.3 | +427.5 | +23.7 | +12.3 | 0 | equivalent | pass |
 | `kg_acq_glue` | 1,670 | +422.8 | +554.9 | +69.1 | +46.8 | 0 | equivalent | pass |
 | `kg_clear_tree` (26 copies) | 52 | +1,058.8 | +1,152.7 | +54.5 | +55.3 | 0 | equivalent | pass |
 | `kg_acq_control_path` | 13,108 | +351.0 | +478.7 | +22.2 | +15.7 | 0 | equivalent | pass |
@@ -169,17 +170,17 @@ hold by 2.2 ps at the fast corner.
   `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
   runs 11 short top rows; the other top rows, the further parameter sets and
   the model rows are not counted. The loop proof is bounded at depth 112.
-- `make synth` of the whole top (978,775 cells) is constrained with a
+- `make synth` of the whole top (977,312 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  layout estimate then meets 575 MHz by 173 ps, but the netlist as written
-  misses it by 3.5 ps, a miss that is not fixed in this tree. The worst
-  paths as written are the replica window's pilot code source, from its
-  state register to its segment offset and count (-3.5 to +65 ps at
-  575 MHz), and the notch tone products (+44 to +67). The replica's RTL is
-  the same as in the run before, which met 575 MHz as written by 54.2 ps,
-  with the loop filter's multiplier worst. The port drive and load of the
-  constraints were added between the two runs. The unit
+  layout estimate then meets 575 MHz by 162 ps and the netlist as written
+  by 12.0 ps. The worst paths as written are the replica window's pilot
+  code count (+12.0 ps at 575 MHz), the loop's multipliers (+29), the
+  notch tone products (+31) and the loop's CORDIC normalization (+37). Two
+  runs before the retiming of the replica window and the CORDIC missed as
+  written, by 3.5 ps on the window's state to its segment registers and,
+  once that was retimed, by 6.7 ps on the CORDIC's shift register, whose
+  RTL had met in earlier runs. The unit
   constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`) carry
   no such margin, and their units were not synthesized alone on this tree
   apart from `make pnr`. Results of nearly the same RTL have moved by 100
@@ -191,7 +192,7 @@ hold by 2.2 ps at the fast corner.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` was run unit by unit, in six calls on three checkouts, not in
+- `make pnr` was run unit by unit, in eight calls on five checkouts, not in
   one call. The transforms (135,489 and 135,789 cells) are above the size at
   which a 6 GB equivalence job answers, and they are given 10 GB. Detailed
   routing of the forward and inverse transforms took seven and eight passes
@@ -205,12 +206,8 @@ hold by 2.2 ps at the fast corner.
   every track on a smaller die. The fast-corner cell library has no A-to-Y
   arc on some XOR2 and XNOR2 cells, which the timer passes by, so paths
   through those arcs are not timed at that corner.
-- `make gates` was not run on this tree, because its synthesis of the
-  layout build did not fit the time of this work beside the layout runs.
-  Its last run, on the tree before the status record FIFO, the resume point
-  of a cut block, the TIC request count and the port drive and load,
-  passed with 768,433 cells. It runs the synthesized netlist of the layout
-  build, not the routed one, without delays, and only one top-level test
+- `make gates` runs the synthesized netlist of the layout build, not the
+  routed one, without delays, and only one top-level test
   (`top_register_map`). Its reset check starts both resets together from
   power-up. A run of it found the command queue using unwritten RAM words
   and unreset registers in its control path, now fixed and asserted known
@@ -337,8 +334,10 @@ hold by 2.2 ps at the fast corner.
   range argued in a comment, not proved. The scheduler's side reads of the
   channel window are now granted a cycle later and block picks for two
   cycles.
-- The replica's retiming was checked by the tests and its checkers only,
-  not by an equivalence run against the previous RTL. A shift of a one-bit value by the slot number into the per-slot
+- The replica's retimings, and the CORDIC's copied shift controls, were
+  checked by the tests and their checkers only, not by an equivalence run
+  against the previous RTL. The replica window's head and tail code walk
+  is now its slowest path in unit synthesis. A shift of a one-bit value by the slot number into the per-slot
   strobe register gave wrong results in the simulator and was written as a
   loop instead; the cause was not found.
 - The acquisition's per-group RAM access logic is written out in the
