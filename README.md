@@ -161,6 +161,21 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
+- Two rows fail and are marked known-fail. `top_overrun` (seed 43)
+  passed on the tree before, and fails since new top-level tests moved its
+  random draws. Its channel 51 ends epoch 4 on sample 15,359, the last
+  sample of a block it read, and is stopped OVERRUN at its next dispatch.
+  The design writes no dump of epoch 4 and a stop record naming epoch 4,
+  next sample 15,360, where by sections 4.11 and 7.5 the dump of epoch 4
+  is due and the record names epoch 5. `top_random_mix_tic_seed413`, a new
+  seed, sees a START pushed 3,266 cycles after its channel's TIMEBASE stop
+  record was read come back NOT_IDLE, where section 4.1 makes the channel
+  idle once that record is queued. Both are faults of the design, and
+  neither is mended in this tree.
+- The channel model takes the sample of a TIMEBASE or OVERRUN stop that
+  the design reports earlier than a STOP the model applied, without
+  judging it, because behind a held ring or in a block a restart left
+  incomplete the specification allows the earlier stop.
 - Every cover point of the test plan is hit by `make coverage`. Several
   points were redefined where the design makes the
   planned event impossible (ingest `c_min_spacing`, `c_read_behind_load`,
