@@ -639,9 +639,11 @@ A block is complete when all of its samples have been written since the
 last restart. The first block of a timebase is the first whose first sample
 came at or after the restart, so a partial block at the restart is never
 complete. With ``B`` the newest complete block of a sub-band, the blocks
-from ``B - 6`` to ``B`` that completed in the current timebase are intact. Block ``B + 1`` is arriving into the slot that held block
-``B - 7``. A channel whose next block is older than ``B - 6`` has lost
-samples and is stopped with the reason OVERRUN (section 4.11).
+from ``B - 6`` to ``B`` that completed in the current timebase are intact.
+Block ``B + 1`` is arriving into the slot that held block ``B - 7``. A
+channel whose next block is not intact, because it is older than ``B - 6``
+or came before the first block of the timebase, has lost samples and is
+stopped with the reason OVERRUN (section 4.11).
 
 A channel reads only complete blocks. It starts on its next block only after
 that block is complete, and until then it waits, so it never correlates a

@@ -176,13 +176,11 @@ hold by 2.2 ps at the fast corner.
   the design reports earlier than a STOP the model applied, without
   judging it, because behind a held ring or in a block a restart left
   incomplete the specification allows the earlier stop.
-- Three points of the specification were found unclear while writing the
+- Two points of the specification were found unclear while writing the
   top-level rows and are not settled in it. `RING_NEWEST` reads 0 both
   before any block of a timebase completes and when block 0 is the newest
   complete block. A `TIC_NEXT_HI` write has no bound from its response to
-  the unit, where `TIC_NOW` has 8 core cycles. Section 3.8's intact window
-  does not say that a START in the partial first block after a restart
-  stops OVERRUN, which section 4.7 implies.
+  the unit, where `TIC_NOW` has 8 core cycles.
 - Every cover point of the test plan is hit by `make coverage`. Several
   points were redefined where the design makes the
   planned event impossible (ingest `c_min_spacing`, `c_read_behind_load`,
