@@ -170,8 +170,15 @@ hold by 2.2 ps at the fast corner.
   is due and the record names epoch 5. `top_random_mix_tic_seed413`, a new
   seed, sees a START pushed 3,266 cycles after its channel's TIMEBASE stop
   record was read come back NOT_IDLE, where section 4.1 makes the channel
-  idle once that record is queued. Both are faults of the design, and
-  neither is mended in this tree.
+  idle once that record is queued. The command queue clears a channel's
+  busy flag only when the scheduler's retire request for it arrives, and
+  that request waited about 3,800 cycles behind the retirements of other
+  channels, each of which waits for its status records to reach the dump
+  ring. Other commands pushed in that time are retired STOPPED where an
+  idle channel answers OUT_OF_ORDER. A mend that held such pushes until
+  the retirement was tried and dropped, because a push must be answered
+  whatever the state of the rings (section 5.1). Both are faults of the
+  design, and neither is mended in this tree.
 - The channel model takes the sample of a TIMEBASE or OVERRUN stop that
   the design reports earlier than a STOP the model applied, without
   judging it, because behind a held ring or in a block a restart left
