@@ -166,8 +166,16 @@ hold by 2.2 ps at the fast corner.
   random draws. Its channel 51 ends epoch 4 on sample 15,359, the last
   sample of a block it read, and is stopped OVERRUN at its next dispatch.
   The design writes no dump of epoch 4 and a stop record naming epoch 4,
-  next sample 15,360, where by sections 4.11 and 7.5 the dump of epoch 4
-  is due and the record names epoch 5. `top_random_mix_tic_seed413`, a new
+  next sample 15,360, where by sections 4.4, 4.11 and 7.5 the dump of
+  epoch 4 is due and the record names epoch 5. The engine's job preparation
+  counts an epoch end on the last sample of a block as outside the block,
+  so its dump waits for the next block's dispatch and is lost when that
+  block is overrun. The resume point of a block cut by a restart wraps in
+  the same case, so a TIMEBASE stop record can name a sample 1,024 too
+  early. A mend that closed such an epoch in its own block's job passed
+  `top_overrun`, the engine and scheduler rows, but made
+  `top_random_mix_reset_seed407` retire queued commands STOPPED where the
+  model gives OUT_OF_ORDER, and was not taken. `top_random_mix_tic_seed413`, a new
   seed, sees a START pushed 3,266 cycles after its channel's TIMEBASE stop
   record was read come back NOT_IDLE, where section 4.1 makes the channel
   idle once that record is queued. The command queue clears a channel's
