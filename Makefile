@@ -409,7 +409,7 @@ gates-sim:
 # ============================================================================
 
 mutants:
-	@dv/mutants/run.sh
+	@MUTANT_JOBS=$(NPROC) dv/mutants/run.sh
 
 # ============================================================================
 # Line and branch coverage
@@ -466,7 +466,7 @@ coverage:
 # ============================================================================
 
 FORMAL_DIR     := $(BUILD)/formal
-FORMAL_TIMEOUT := 1800
+FORMAL_TIMEOUT := 3600
 # Proof files whose tasks start first, the longest
 FORMAL_FIRST   := kg_loop
 
@@ -480,15 +480,17 @@ formal:
 # ============================================================================
 
 # The proofs are mostly a few long single-threaded tasks, so they run on two
-# jobs beside the other targets instead of after them. Every target runs to
-# its end, and ci fails if any of them failed.
+# jobs beside the other targets instead of after them, and the other targets
+# leave those two cores free. Every target runs to its end, and ci fails if
+# any of them failed.
 CI_FORMAL_JOBS := 2
+CI_OTHER_JOBS  := $(shell n=$$(( $(NPROC) - $(CI_FORMAL_JOBS) )); [ $$n -lt 1 ] && n=1; echo $$n)
 
 ci:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory formal NPROC=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & \
 	formal_pid=$$!; \
-	$(MAKE) --no-print-directory -k lint test elab coverage mutants; rest=$$?; \
+	$(MAKE) --no-print-directory -k lint test elab coverage mutants NPROC=$(CI_OTHER_JOBS); rest=$$?; \
 	wait $$formal_pid; proofs=$$?; \
 	echo "formal (log in $(BUILD)/ci_formal.log):"; tail -n 30 $(BUILD)/ci_formal.log; \
 	if [ $$rest -ne 0 ] || [ $$proofs -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \

@@ -542,7 +542,7 @@ task is bounded, and its depth is given. Each file also has a cover task,
 which shows that the properties are reached. ``make formal`` runs every task
 of every file, each task as a process of its own and up to ``NPROC`` at a
 time, and fails on any result but a pass, so an undecided proof or a
-time-out (1,800 s for one task) fails it. The proofs are listed in the
+time-out (3,600 s for one task) fails it. The proofs are listed in the
 following table.
 
 .. list-table::
