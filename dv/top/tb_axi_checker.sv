@@ -95,10 +95,11 @@ module tb_axi_checker
   logic [         AXI_DATA_W+16:0] w_held;
   logic [AXI_ID_W+AXI_ADDR_W+12:0] ar_held;
 
+  // A reset abandons a transfer that waits, so none is carried across it
   always_ff @(posedge clk) begin
-    aw_waiting <= awvalid && !awready;
-    w_waiting  <= wvalid && !wready;
-    ar_waiting <= arvalid && !arready;
+    aw_waiting <= rst_n && awvalid && !awready;
+    w_waiting  <= rst_n && wvalid && !wready;
+    ar_waiting <= rst_n && arvalid && !arready;
     aw_held    <= aw_payload;
     w_held     <= w_payload;
     ar_held    <= ar_payload;
