@@ -164,7 +164,7 @@ hold by 2.2 ps at the fast corner.
 - Three rows fail and are marked known-fail. `top_time_tic_periodic`
   (seed 107) passed on the tree before and fails since new top-level rows
   moved its random draws: its channel 2 writes no channel-stop record
-  within 810,041 cycles of the STOP the test waits for. It fails the same
+  within the 810,041 cycles the testbench waits for one. It fails the same
   way on the tree before the replica and CORDIC retiming, and its cause
   was not found. `top_overrun` (seed 43)
   passed on the tree before, and fails since new top-level tests moved its
