@@ -1876,10 +1876,11 @@ first block), or the first sample of the epoch in progress if that epoch
 began inside that block. Samples already correlated into the epoch in
 progress are discarded.
 
-Other bits are zero. The sub-band of a command status record is the one set
-by the channel's latest START since the core reset that was applied or
-refused by the configuration checks, or 0 before any. A BAD_CHANNEL record
-has channel 0 and sub-band 0.
+Other bits are zero. The sub-band of a command status record is the
+``BAND`` field in the channel's window when the record is formed, at the push
+for a command that fails its entry checks, or 0 before any write since the
+core reset. A ``BAND`` of 3 gives 0. A BAD_CHANNEL record has channel 0 and
+sub-band 0.
 
 7.6 Measurement records (kinds 4 to 7 and 11)
 ---------------------------------------------

@@ -499,9 +499,12 @@ static uint32_t header(const channel_t *ch, int kind, int band)
            ((uint32_t)channel_number(ch) << 6);
 }
 
+/* A BAND of 3 is refused at START and reads as sub-band 0 in records */
 static int configured_band(const channel_t *ch)
 {
-    return (int)(ch->config[WORD_CTRL] & 3u);
+    int band = (int)(ch->config[WORD_CTRL] & 3u);
+
+    return band == 3 ? 0 : band;
 }
 
 /* The loop model (kg_loop_model.c) is linked only by the tests that need
@@ -1303,7 +1306,7 @@ void kgm_chan_config(int channel, int word, unsigned value)
 static int field_bad(const channel_t *ch, const command_t *c)
 {
     int band = configured_band(ch);
-    uint32_t max_rate = band_max_rate[band == 3 ? 0 : band];
+    uint32_t max_rate = band_max_rate[band];
     int t;
 
     if (c->opcode < KGC_CMD_START || c->opcode > KGC_CMD_BANDWIDTH)
@@ -1772,9 +1775,7 @@ int kgm_chan_tic(int channel, unsigned long long tic_count, unsigned *words16)
     if (!ch || !ch->started)
         return 0;
     run = &ch->run;
-    sample = tic_count / (unsigned long long)band_decimation[configured_band(ch) == 3
-                                                                 ? 0
-                                                                 : configured_band(ch)];
+    sample = tic_count / (unsigned long long)band_decimation[configured_band(ch)];
     if (sample < ch->start_index)
         return 0;
 
