@@ -422,7 +422,7 @@ no logic can rely on initial values. Every testbench has a cycle watchdog
 that fails the run. The runner stops a run after 1,200 s of wall-clock time
 (``TEST_TIMEOUT``) and reports TIMEOUT, and reports a run that does not
 compile as BUILD-ERROR. Neither is a pass. A row marked ``known-fail`` stays
-in the table and does not fail ``make test``. Three rows are marked so
+in the table and does not fail ``make test``. Two rows are marked so
 today, and the README lists them.
 
 1.7 Mutants

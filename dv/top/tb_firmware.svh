@@ -25,6 +25,7 @@ typedef struct {
   int unsigned     first_epoch;
   int unsigned     min_chips;
   logic [31:0]     max_rate;
+  longint unsigned longest_epoch_samples;
 } channel_plan_t;
 
 // ============================================================================
@@ -491,6 +492,7 @@ task automatic fw_start(input int channel, input int band, input longint unsigne
   plan.first_epoch = epoch;
   plan.min_chips = min_chips;
   plan.max_rate = max_rate;
+  plan.longest_epoch_samples = 0;
   plans[channel] = plan;
   dumps_received[channel] = 0;
   last_dump_epoch[channel] = -1;
@@ -1072,18 +1074,50 @@ function automatic record_t dump_of(input int channel, input longint unsigned ep
   return '0;
 endfunction
 
+// Samples to wait for the stop record of a STOP at an epoch. The STOP epoch
+// is counted at the shortest epoch, so it can lie several of the channel's
+// own epochs ahead. Where the longest epoch is known, the wait runs to the
+// end of the epoch before the STOP's at that length.
+function automatic longint unsigned stop_wait_samples(input int channel,
+                                                      input logic [31:0] stop_epoch);
+  channel_plan_t   plan = plans[channel];
+  longint unsigned newest = feed_newest[plan.band];
+  longint unsigned shortest = 4 * (longint'(plan.min_chips) << 32) / plan.max_rate;
+  logic [31:0]     epoch;
+  longint unsigned from;
+  longint unsigned last;
+  int              left;
+
+  if (last_dump_epoch[channel] >= 0) begin
+    epoch = 32'(last_dump_epoch[channel] + 1);
+    from  = last_dump_sample[channel] + 1;
+  end else begin
+    epoch = plan.first_epoch;
+    from  = plan.start;
+  end
+  left = int'(stop_epoch - epoch);
+  if (plan.longest_epoch_samples == 0 || left <= 0) return shortest + 8192;
+
+  last = from + longint'(left) * plan.longest_epoch_samples;
+  if (last <= newest || last - newest < shortest) return shortest + 8192;
+  return last - newest + 8192;
+endfunction
+
 // Stop at a never-late epoch
 task automatic stop_channels(input int channels[$], input logic [7:0] tag, output bit ok);
+  logic [31:0] stop_epoch[$];
+
   ok = 1'b1;
   foreach (channels[k]) begin
-    fw_push_okay(channels[k], OPCODE_STOP, tag, 32'(epoch_bound(channels[k]) + 2), 64'd0);
+    stop_epoch.push_back(32'(epoch_bound(channels[k]) + 2));
+    fw_push_okay(channels[k], OPCODE_STOP, tag, stop_epoch[k], 64'd0);
   end
   foreach (channels[k]) begin
     bit stopped;
     channel_plan_t plan = plans[channels[k]];
 
-    wait_stop(channels[k], band_cycles(
-              plan.band, 4 * (longint'(plan.min_chips) << 32) / plan.max_rate + 8192), stopped);
+    wait_stop(channels[k], band_cycles(plan.band, stop_wait_samples(channels[k], stop_epoch[k])),
+              stopped);
     if (!stopped) ok = 1'b0;
     else if (stop_reason[channels[k]] != STOP_COMMAND) begin
       fail($sformatf("channel %0d: stop reason %0d", channels[k], stop_reason[channels[k]]));

@@ -25,6 +25,7 @@ task automatic time_start_channels(input int first, input int per_band, input in
       fw_configure(channel, words);
       time_start(channel, band, start, $urandom_range(1_000_000), 8'd1, BAND_MIN_CHIPS[band],
                  rate);
+      plans[channel].longest_epoch_samples = epoch_samples(longint'(length * periods), rate);
       channels.push_back(channel);
     end
   end

@@ -161,12 +161,7 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
-- Three rows fail and are marked known-fail. `top_time_tic_periodic`
-  (seed 107) passed on the tree before and fails since new top-level rows
-  moved its random draws: its channel 2 writes no channel-stop record
-  within the 810,041 cycles the testbench waits for one. It fails the same
-  way on the tree before the replica and CORDIC retiming, and its cause
-  was not found. `top_overrun` (seed 43)
+- Two rows fail and are marked known-fail. `top_overrun` (seed 43)
   passed on the tree before, and fails since new top-level tests moved its
   random draws. Its channel 51 ends epoch 4 on sample 15,359, the last
   sample of a block it read, and is stopped OVERRUN at its next dispatch.
@@ -192,6 +187,11 @@ hold by 2.2 ps at the fast corner.
   the retirement was tried and dropped, because a push must be answered
   whatever the state of the rings (section 5.1). Both are faults of the
   design, and neither is mended in this tree.
+- The testbench's `stop_channels` waits for a stop record for four of the
+  channel's shortest epochs and 8,192 samples, unless the test states the
+  channel's longest epoch. Only `time_start_channels` states it today. A
+  row whose channels run longer epochs than the shortest it states can
+  time out before a stop record that is on time.
 - The channel model takes the sample of a TIMEBASE or OVERRUN stop that
   the design reports earlier than a STOP the model applied, without
   judging it, because behind a held ring or in a block a restart left
