@@ -1119,8 +1119,7 @@ planned, which do not exist yet.
      - Pending channels, latched state and record order
      - ``time_tic_pending``, ``corr_*`` (latch at a TIC sample on any
        lane), ``top_time_tic_common``, ``top_time_tic_mid_block``,
-       ``top_time_tic_late_start``, ``top_time_tic_stop_pending`` (known
-       failure)
+       ``top_time_tic_late_start``, ``top_time_tic_stop_pending``
      -
    * - 11.5, 11.6
      - Event tags and PPS
