@@ -63,6 +63,7 @@ longint unsigned last_dump_sample      [NUM_CHANNELS];
 
 int              dump_ring_log2 = DUMP_RING_LOG2;
 bit              drain_paused = 1'b0;
+int unsigned     drain_interval = DRAIN_INTERVAL_CYCLES;
 bit              dump_ring_watch = 1'b0;
 int unsigned     dump_ring_next_slot = 0;
 int unsigned     ring_read_pointer = 0;
@@ -792,7 +793,7 @@ task automatic drain_dump_ring();
   record_t r;
 
   forever begin
-    wait_core(DRAIN_INTERVAL_CYCLES);
+    wait_core(drain_interval);
     size = 1 << dump_ring_log2;
     if (model_only) begin
       foreach (plans[channel]) begin

@@ -330,9 +330,12 @@ module tb_top;
   `include "top_queue_ring_held.svh"
   `include "top_queue_held_restart.svh"
   `include "top_channel_restart_mid_block.svh"
+  `include "top_epoch_end_restart.svh"
+  `include "top_epoch_end_overrun.svh"
   `include "top_queue_status_drain.svh"
   `include "top_stop_order_held.svh"
   `include "top_meet_ring_queue.svh"
+  `include "top_start_after_stop.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -416,9 +419,12 @@ module tb_top;
       "top_queue_ring_held": test_queue_ring_held();
       "top_queue_held_restart": test_queue_held_restart();
       "top_channel_restart_mid_block": test_channel_restart_mid_block();
+      "top_epoch_end_restart": test_epoch_end_restart();
+      "top_epoch_end_overrun": test_epoch_end_overrun();
       "top_queue_status_drain": test_queue_status_drain();
       "top_stop_order_held": test_stop_order_held();
       "top_meet_ring_queue": test_meet_ring_queue();
+      "top_start_after_stop": test_start_after_stop();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
