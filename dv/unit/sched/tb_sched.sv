@@ -422,6 +422,8 @@ module tb_sched #(
   int                                            ready_align = 0;
   int                                            delay_max = 6;
   int                                            boundary_percent = 30;
+  // Every epoch the engine model ends falls on the last sample of its block
+  bit                                            block_end = 1'b0;
   int                                            overrun_percent = 0;
   int                                            command_percent = 40;
   int                                            slew_percent = 20;
@@ -1364,7 +1366,8 @@ module tb_sched #(
         boundary_sample = 64'(block) << BLOCK_SHIFT;
         if (boundary) begin
           next.epoch      = state.epoch + 1;
-          boundary_sample = boundary_sample + 64'($urandom_range(0, 1023));
+          boundary_sample = boundary_sample + 64'($urandom_range(1, 1024));
+          if (block_end) boundary_sample = (64'(block) + 1) << BLOCK_SHIFT;
         end
         if (update_used && update.stop) begin
           stopped = 1'b1;
@@ -2497,6 +2500,7 @@ module tb_sched #(
     engine_clear = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("JOBS=%d", engine_jobs)) engine_jobs = 1;
+    block_end = $test$plusargs("block_end");
     reset_all();
 
     if (test_name == "all" || test_name == "window") test_window();
