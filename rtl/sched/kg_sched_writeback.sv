@@ -158,7 +158,9 @@ module kg_sched_writeback
 
   // An empty stage is not used by the engine, so when its epoch has begun
   // the stage is asked for the epoch after it. This also covers the start
-  // epoch. The request of every engine is formed ahead of the grant.
+  // epoch. An epoch that began with the block has no sample correlated, and
+  // its stage stays for the next job, which applies it at its first sample.
+  // The request of every engine is formed ahead of the grant.
   logic           [NUM_ENGINES-1:0]              engine_request;
   stage_request_e [NUM_ENGINES-1:0]              engine_request_kind;
   logic           [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_request_epoch;
@@ -171,7 +173,8 @@ module kg_sched_writeback
       if (!writeback_overrun[index] && !writeback_stopped[index]) begin
         if (writeback_update_used[index]) begin
           engine_request[index] = 1'b1;
-        end else if (writeback_state[index].epoch == engine_epoch[index]) begin
+        end else if ((writeback_state[index].epoch == engine_epoch[index]) &&
+                     (writeback_state[index].sample_count != '0)) begin
           engine_request[index]       = 1'b1;
           engine_request_kind[index]  = STAGE_NEXT;
           engine_request_epoch[index] = engine_next_epoch[index];

@@ -386,8 +386,10 @@ static void write_tic(channel_t *c, int ch) {
   c->tic_latched = 1;
 }
 
-/* Dump of the epoch that ended at sample `last`, then its successor's commands */
-static void epoch_boundary(channel_t *c, int ch, int64_t last) {
+/* Dump of the epoch that ended at sample `last`, then its successor's
+   commands. At the end of a block only a stop applies here, and the other
+   commands wait for the first sample of the next run. */
+static void epoch_boundary(channel_t *c, int ch, int64_t last, int block_end) {
   merged_t m = merge(c, c->epoch + 1);
   write_dump(c, ch, last, m.stop);
   c->boundary_seen = 1;
@@ -400,7 +402,7 @@ static void epoch_boundary(channel_t *c, int ch, int64_t last) {
   if (m.stop) {
     c->stopped = 1;
     c->update_used = 1;
-  } else {
+  } else if (!block_end) {
     apply(c, &m, 0);
   }
 }
@@ -412,12 +414,14 @@ static int ends_epoch(const channel_t *c) {
 }
 
 /* Process samples up to (not including) end; returns the records waiting.
-   A run from the start sample leaves out the last sample of its block when
-   the start epoch ends on it, so that the next run ends that epoch with the
-   commands of its successor. */
+   A run that begins its epoch (at the start sample, or with no sample of
+   the epoch yet) applies that epoch's commands first, and leaves out the
+   last sample of its block when the epoch ends on it, so that the next run
+   ends that epoch with the commands of its successor. */
 int cref_run(int ch, long long end) {
   channel_t *c = &channels[ch];
-  int from_start = c->next == c->start;
+  int64_t first = c->next;
+  int fresh = c->next == c->start || c->count == 0;
   c->boundary_seen = 0;
   c->update_used = 0;
   c->tic_latched = 0;
@@ -426,17 +430,17 @@ int cref_run(int ch, long long end) {
     int sample, si, sq, k, cosine, sine, wiped_i, wiped_q;
     uint64_t sum;
 
-    if (n == c->start) {
+    if (fresh && n == first) {
       merged_t m = merge(c, c->epoch);
       if (m.stop) {
         c->stopped = 1;
         c->update_used = 1;
         break;
       }
-      apply(c, &m, 1);
+      apply(c, &m, n == c->start);
     }
 
-    if (from_start && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
+    if (fresh && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
 
     if (c->tic_valid && c->tic == n) {
       write_tic(c, ch);
@@ -464,7 +468,7 @@ int cref_run(int ch, long long end) {
     c->next = n + 1;
     if (sum >> 32) {
       advance_chip(c);
-      if (c->period == c->period_end) epoch_boundary(c, ch, n);
+      if (c->period == c->period_end) epoch_boundary(c, ch, n, c->next % BLOCK_SAMPLES == 0);
     }
   }
   return c->records;

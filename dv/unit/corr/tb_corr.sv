@@ -674,7 +674,8 @@ module tb_corr;
             cref_state(ch, state_words);
             state        = to_state(state_words);
             block        = longint'(state.next_sample) / BLOCK_SAMPLES;
-            update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
+            update_epoch = (first_job[ch] || state.sample_count == 0) ? int'(state.epoch) :
+                int'(state.epoch) + 1;
             update_valid = cref_update(ch, update_epoch, update_words);
 
             // TIC on the slew sample or next to it
@@ -752,14 +753,16 @@ module tb_corr;
             if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
               rate_boundaries++;
 
-            // Epoch ends on the last sample of the block, and START jobs that
-            // leave that sample to the next job
+            // Epoch ends on the last sample of the block, and jobs that begin
+            // their epoch and leave that sample to the next job
             if (flags[0] && (expected_state[ch][0] % BLOCK_SAMPLES == 0) && (expected_state[ch][33] == 0))
             begin
               block_end_epochs++;
               if (flags[2]) block_end_stops++;
             end
-            if (first_job[ch] && !flags[2] && (expected_state[ch][0] % BLOCK_SAMPLES != 0)) held_starts++;
+            if ((first_job[ch] || state.sample_count == 0) && !flags[2] &&
+                (expected_state[ch][0] % BLOCK_SAMPLES != 0))
+              held_starts++;
 
             offered_end <= flags[0] != 0;
             offered_slew  <= flags[0] != 0 && !first_job[ch] && update_valid != 0 &&
@@ -1209,11 +1212,11 @@ module tb_corr;
     if (slew_case == "tic" && tic_slews == 0) fail("no TIC at a slew");
     if (slew_case == "block_end" && slews == 0) fail("no slew at a block end");
     $display(
-        "tb_corr: %0d epoch ends on a block's last sample (%0d with a stop), %0d START jobs held back one sample",
+        "tb_corr: %0d epoch ends on a block's last sample (%0d with a stop), %0d jobs held back one sample",
         block_end_epochs, block_end_stops, held_starts);
     if (mode == "block_end" && block_end_epochs == 0)
       fail("no epoch end on a block's last sample in its own job");
-    if (whole_start && held_starts == 0) fail("no START job held back one sample");
+    if (whole_start && held_starts == 0) fail("no job held back one sample");
     $display("tb_corr: epoch ends per lane %p, starts per lane %p, TIC per lane %p",
              boundary_lanes, start_lanes, tic_lanes);
     if (last_group_slot >= 0)
