@@ -529,8 +529,13 @@ command that names an epoch at least two epochs ahead of the channel's
 current epoch when it is pushed is never late.
 
 When a channel stops for any reason, the command queue retires each of its
-queued commands with the status STOPPED and frees the entries. The
-epoch-order check restarts with each START. A START names the start sample,
+queued commands with the status STOPPED and frees the entries. The entry
+checks take the channel as idle once the scheduler has queued its stop
+record, although the retirement can wait behind a held dump ring. A START
+accepted in that time is linked behind the old commands, the retirement ends
+at it, and it is presented to the scheduler only after the retirement. The
+old commands' STOPPED records therefore precede every record of the new
+activation. The epoch-order check restarts with each START. A START names the start sample,
 and the phases and rates at that sample come from the configuration. Handover
 from acquisition is a START that firmware computes from an acquisition
 record.

@@ -147,8 +147,9 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - ``kg_cmdq``
      - Reference of the rules of sections 5.2 to 5.4, with a scheduler
        stand-in
-     - Random pushes, a full queue, stops with commands queued, reset in
-       mid-traffic, 16, 32 and 128 channels
+     - Random pushes, a full queue, stops with commands queued, STARTs
+       pushed before a stopped channel is retired, reset in mid-traffic, 16,
+       32 and 128 channels
    * - ``tb_corr``
      - ``kg_corr`` with ``kg_replica``
      - ``corr_ref.c``
@@ -1379,6 +1380,9 @@ this specification, and each has rows of its own.
    * - 256 waiting status records drained, and stop records behind waiting
        status records for a STOP and an overrun at the first dispatch
      - ``top_queue_status_drain``, ``top_stop_order_held``
+   * - A START and other commands pushed after a channel's stop record and
+       before its queued commands are retired
+     - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``
 
 3 Coverage closure
 ==================

@@ -11,6 +11,7 @@ module kg_cmdq_links_formal #(
     input logic               clk,
     input logic               rst_n,
     input logic               take,
+    input logic               take_start,
     input logic               release_entry,
     input logic [ LIST_W-1:0] list,
     input logic               mark,
@@ -49,6 +50,7 @@ module kg_cmdq_links_formal #(
   logic   [LISTS-1:0] nonempty_q;
   entry_t             head_next;
   logic               head_staged;
+  logic               head_start;
   entry_t             walk_next;
   entry_t             free_head;
   logic   [ENTRY_W:0] used;
@@ -79,6 +81,7 @@ module kg_cmdq_links_formal #(
       .clk          (clk),
       .rst_n        (rst_n),
       .take         (take),
+      .take_start   (take_start),
       .append       (list_nonempty),
       .append_tail  (list_tail),
       .release_entry(release_entry),
@@ -88,6 +91,7 @@ module kg_cmdq_links_formal #(
       .head_index   (list_head),
       .head_next    (head_next),
       .head_staged  (head_staged),
+      .head_start   (head_start),
       .walk_index   (walk_index),
       .walk_next    (walk_next),
       .free_head    (free_head),
@@ -120,6 +124,7 @@ module kg_cmdq_links_formal #(
   // that the properties below are inductive. The free list is a stack, so its
   // last entry changes only when a release refills an empty free list.
   owner_t             owner_q     [ENTRIES];
+  logic               start_mark_q[ENTRIES];
   logic   [ENTRY_W:0] position_q  [ENTRIES];
   logic   [ENTRY_W:0] length_q    [  LISTS];
   entry_t             free_last_q;
@@ -145,9 +150,10 @@ module kg_cmdq_links_formal #(
           position_q[entry] <= position_q[entry] - 1'b1;
         end
       end
-      owner_q[free_head]    <= list;
-      position_q[free_head] <= length_q[list];
-      length_q[list]        <= length_q[list] + 1'b1;
+      owner_q[free_head]      <= list;
+      start_mark_q[free_head] <= take_start;
+      position_q[free_head]   <= length_q[list];
+      length_q[list]          <= length_q[list] + 1'b1;
     end else if (release_entry) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (owner_q[entry] == FREE) begin
@@ -209,6 +215,14 @@ module kg_cmdq_links_formal #(
           assert (owner_q[tail_q[index]] == owner_t'(index));
           assert ((head_q[index] == tail_q[index]) == (length_q[index] == (ENTRY_W + 1)'(1)));
         end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (owner_q[entry] != FREE) begin
+          assert (dut.start_q[entry] == start_mark_q[entry]);
+        end
+      end
+      if (list_nonempty) begin
+        assert (head_start == start_mark_q[list_head]);
       end
     end
   end

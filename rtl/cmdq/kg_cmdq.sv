@@ -141,6 +141,7 @@ module kg_cmdq
   logic                 entry_mark;
   entry_t               head_next;
   logic                 head_staged;
+  logic                 head_start;
   entry_t               walk_next;
   entry_t               free_head;
   logic   [LEVEL_W-1:0] used;
@@ -151,6 +152,7 @@ module kg_cmdq
       .clk          (clk),
       .rst_n        (rst_n),
       .take         (entry_take),
+      .take_start   (push_is_start_q),
       .append       (list_nonempty_q),
       .append_tail  (list_q.tail),
       .release_entry(entry_release),
@@ -160,6 +162,7 @@ module kg_cmdq
       .head_index   (list_q.head),
       .head_next    (head_next),
       .head_staged  (head_staged),
+      .head_start   (head_start),
       .walk_index   (walk_q),
       .walk_next    (walk_next),
       .free_head    (free_head),
@@ -182,6 +185,8 @@ module kg_cmdq
       .write         (flag_write),
       .update        (flag_update),
       .channel       (channel_q),
+      .stop          (stage.stop_queued),
+      .stop_channel  (channel_index_t'(stage.stop_queued_channel)),
       .write_q       (flag_write_q),
       .busy_q        (busy_q),
       .active_q      (active_q),
@@ -279,6 +284,7 @@ module kg_cmdq
   // ==========================================================================
 
   logic  result_waiting;
+  logic  present_clear_q;
   logic  want_stage;
   logic  want_push;
   logic  want_present;
@@ -292,10 +298,21 @@ module kg_cmdq
   assign result_waiting = result_count != '0 || stage.start_done;
   assign want_stage = stage.req_valid && !answer_pending;
   assign want_push = command.req_valid;
-  assign want_present = start_count != '0 && !start_valid_q && !answer_pending &&
+  assign want_present = start_count != '0 && !start_valid_q && !answer_pending && present_clear_q &&
       presented_count != ($clog2(
       STARTS_OUTSTANDING + 1
   ))'(STARTS_OUTSTANDING);
+
+  // A START waits at the head of the start FIFO until the commands of its
+  // channel's last activation have been retired. The lookup is registered,
+  // so it is not used in the cycle after the head changes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      present_clear_q <= 1'b0;
+    end else begin
+      present_clear_q <= !active_q[start_pending_channel] && !start_push && !start_pop;
+    end
+  end
 
   // Round robin from the requester after the last one served
   always_comb begin
@@ -323,7 +340,15 @@ module kg_cmdq
     endcase
   end
 
-  assign pop_more = list_nonempty_q && (pop_mode_q != POP_STAGED || head_staged);
+  // Retirement ends at a START, which belongs to the channel's next activation
+  always_comb begin
+    unique case (pop_mode_q)
+      POP_ONE:    pop_more = list_nonempty_q;
+      POP_STAGED: pop_more = list_nonempty_q && head_staged;
+      default:    pop_more = list_nonempty_q && !head_start;
+    endcase
+  end
+
   assign finish_write = state_q == ST_FINISH && (operation_q == OP_RESULT || channel_active_q);
 
   assign start_push = state_q == ST_PUSH_APPLY && push_queue_q && push_is_start_q;
@@ -376,9 +401,10 @@ module kg_cmdq
   assign channel_rd_addr = channel_q;
 
   // A record is written first by the START that makes its channel busy, so
-  // the record of a channel that is not busy reads as zero. The busy flag is
-  // sampled with the read, which keeps unwritten words out of every decision.
-  assign channel_record  = channel_busy_q ? channel_rd_data : '0;
+  // the record of a channel that is neither busy nor active reads as zero.
+  // The flags are sampled with the read, which keeps unwritten words out of
+  // every decision.
+  assign channel_record  = (channel_busy_q || channel_active_q) ? channel_rd_data : '0;
 
   always_comb begin
     channel_wr_en   = 1'b0;
@@ -422,7 +448,7 @@ module kg_cmdq
         flag_update.set_active = start_ok_q;
         flag_update.clear_busy = !start_ok_q;
       end else if (request_q == STAGE_RETIRE) begin
-        flag_update.clear_busy   = 1'b1;
+        flag_update.clear_busy   = !list_nonempty_q;
         flag_update.clear_active = 1'b1;
         flag_update.clear_known  = 1'b1;
       end else begin

@@ -34,6 +34,8 @@ module kg_cmdq_checker
     input logic           [  INDEX_W-1:0] start_sample,
     input logic           [  EPOCH_W-1:0] start_epoch,
     input logic                           start_done,
+    input logic                           stop_queued,
+    input logic           [CHANNEL_W-1:0] stop_queued_channel,
 
     input logic                           records_valid,
     input logic                           records_ready,
@@ -90,6 +92,7 @@ module kg_cmdq_checker
     input logic                                               rsp_refused_q,
     input logic            [                NUM_CHANNELS-1:0] staged_known_q,
     input logic                                               head_staged,
+    input logic                                               head_start,
     input logic            [                             7:0] head_next,
     input logic            [                             7:0] walk_next,
     input logic            [      $clog2(NUM_CHANNELS+1)-1:0] start_count,
@@ -198,8 +201,18 @@ module kg_cmdq_checker
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy_q[channel_q] && !flag_write_q
+      !busy_q[channel_q] && !active_q[channel_q] && !flag_write_q
       |-> taken_count[channel_q] == released_count[channel_q]);
+
+  // A result pops the START it answers, and a retirement stops at the START
+  // of the channel's next activation
+  a_result_pops_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_POP_EMIT && pop_mode_q == POP_ONE |-> head_start);
+
+  a_retire_keeps_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_POP_EMIT && pop_mode_q != POP_ONE |-> !head_start);
 
   // ==========================================================================
   // Push and response
@@ -399,6 +412,13 @@ module kg_cmdq_checker
       start_valid |-> busy_q[channel_index_t'(start_channel)]
           && !active_q[channel_index_t'(start_channel)]);
 
+  // The scheduler stops only channels whose START was applied
+  a_stop_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_queued |-> 32'(stop_queued_channel) < NUM_CHANNELS
+          && busy_q[channel_index_t'(stop_queued_channel)]
+          && active_q[channel_index_t'(stop_queued_channel)]);
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
@@ -473,6 +493,7 @@ module kg_cmdq_checker
         start_valid,
         start_ready,
         start_queued,
+        stop_queued,
         records_valid,
         records_ready
       }
@@ -554,7 +575,7 @@ module kg_cmdq_checker
 
   a_links_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {free_head, level, head_staged, head_next, walk_next, entry_take, entry_release}
+      {free_head, level, head_staged, head_start, head_next, walk_next, entry_take, entry_release}
   ));
 
   a_queues_known :

@@ -11,6 +11,7 @@ module kg_cmdq_links #(
 
     // Take the free-list head, and link it behind append_tail when append is set
     input logic               take,
+    input logic               take_start,
     input logic               append,
     input logic [ENTRY_W-1:0] append_tail,
 
@@ -24,6 +25,7 @@ module kg_cmdq_links #(
     input  logic [ENTRY_W-1:0] head_index,
     output logic [ENTRY_W-1:0] head_next,
     output logic               head_staged,
+    output logic               head_start,
     input  logic [ENTRY_W-1:0] walk_index,
     output logic [ENTRY_W-1:0] walk_next,
 
@@ -35,6 +37,7 @@ module kg_cmdq_links #(
 
   entry_t               link_q      [ENTRIES];
   logic   [ENTRIES-1:0] staged_q;
+  logic   [ENTRIES-1:0] start_q;
   entry_t               free_head_q;
   logic   [  ENTRY_W:0] used_q;
   logic                 link_write;
@@ -84,8 +87,18 @@ module kg_cmdq_links #(
     end
   end
 
+  // START marks, which end the retirement of a stopped channel's commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else if (take) begin
+      start_q[free_head_q] <= take_start;
+    end
+  end
+
   assign head_next   = link_q[head_index];
   assign head_staged = staged_q[head_index];
+  assign head_start  = start_q[head_index];
   assign walk_next   = link_q[walk_index];
   assign free_head   = free_head_q;
   assign used        = used_q;

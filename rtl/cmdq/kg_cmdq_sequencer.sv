@@ -163,6 +163,7 @@ module kg_cmdq_sequencer
 
         ST_PUSH_LOOKUP: begin
           channel_busy_q <= busy_q[channel_q];
+          channel_active_q <= active_q[channel_q];
           channel_known_q <= staged_known_q[channel_q];
           list_nonempty_q <= nonempty_q[channel_q];
           band_q <= channel_band[channel_q];

@@ -35,18 +35,23 @@ interface kg_if_stage;
   logic                     start_queued;
   logic [CHANNEL_W-1:0]     start_queued_channel;
 
+  // Channel-stop record queued, for any reason but CONFIG. The queue's entry
+  // checks take the channel as idle from this pulse on.
+  logic                     stop_queued;
+  logic [CHANNEL_W-1:0]     stop_queued_channel;
+
   modport scheduler(
       output req_valid, input req_ready, output req_kind, output req_channel, output req_epoch,
       input stage_valid, output stage_ready, input stage_channel, input stage_update,
       input start_valid, output start_ready, input start_channel, input start_sample,
       input start_epoch, output start_done, output start_ok, input start_queued,
-      input start_queued_channel
+      input start_queued_channel, output stop_queued, output stop_queued_channel
   );
   modport queue(
       input req_valid, output req_ready, input req_kind, input req_channel, input req_epoch,
       output stage_valid, input stage_ready, output stage_channel, output stage_update,
       output start_valid, input start_ready, output start_channel, output start_sample,
       output start_epoch, input start_done, input start_ok, output start_queued,
-      output start_queued_channel
+      output start_queued_channel, input stop_queued, input stop_queued_channel
   );
 endinterface

@@ -460,7 +460,11 @@ module kg_sched
 
   logic stop_counts;
 
-  assign stop_counts = stopped && (stopped_reason != REASON_CONFIG);
+  assign stop_counts               = stopped && (stopped_reason != REASON_CONFIG);
+
+  // The command queue takes the channel as idle from here on
+  assign stage.stop_queued         = rst_n && stop_counts;
+  assign stage.stop_queued_channel = stopped_channel;
 
   logic            loop_owed;
   logic [CH_W-1:0] loop_owed_index;

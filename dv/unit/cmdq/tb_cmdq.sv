@@ -22,6 +22,7 @@ module tb_cmdq #(
   localparam int HELD_PUSHES = 300;
   localparam int HELD_CYCLES = 3000;
   localparam int STEP_CYCLES = 2000;
+  localparam int IDLE_HOLD_CYCLES = 400;
 
   localparam logic [31:0] RATE_MAX = 32'h8000_0000;
   localparam logic [31:0] RATE_MAX_G1 = 32'h4000_0000;
@@ -76,6 +77,8 @@ module tb_cmdq #(
   logic                           start_done = 1'b0;
   logic                           start_ok = 1'b0;
   int                             done_channel = 0;
+  logic                           stop_queued = 1'b0;
+  logic           [CHANNEL_W-1:0] stop_queued_channel = '0;
   logic                           record_ready = 1'b0;
 
   assign command.req_valid   = push_valid;
@@ -88,6 +91,8 @@ module tb_cmdq #(
   assign stage.start_ready   = start_ready;
   assign stage.start_done    = start_done;
   assign stage.start_ok      = start_ok;
+  assign stage.stop_queued   = stop_queued;
+  assign stage.stop_queued_channel = stop_queued_channel;
   assign records.ready       = record_ready;
 
   // ==========================================================================
@@ -147,6 +152,7 @@ module tb_cmdq #(
   int          retired_with_entries = 0;
   int          stage_writes = 0;
   int          starts_presented = 0;
+  int          starts_while_retiring = 0;
 
   // ==========================================================================
   // Reference of the command rules
@@ -186,6 +192,9 @@ module tb_cmdq #(
   bit                      ref_busy                   [NUM_CHANNELS];
   bit                      ref_active                 [NUM_CHANNELS];
   bit                      ref_known                  [NUM_CHANNELS];
+  bit                      ref_retiring               [NUM_CHANNELS];
+  int                      ref_old                    [NUM_CHANNELS];
+  logic             [31:0] ref_start_epoch            [NUM_CHANNELS];
   logic             [31:0] ref_last                   [NUM_CHANNELS];
   logic             [31:0] ref_staged_epoch           [NUM_CHANNELS];
   bit                      ref_has_history            [NUM_CHANNELS];
@@ -305,12 +314,16 @@ module tb_cmdq #(
         add_record(channel, band_of(channel), STATUS_NOT_IDLE, c, 0, 0);
         return;
       end
-      if (ref_list[channel].size() != 0) fail($sformatf("idle channel %0d has entries", channel));
+      if (ref_list[channel].size() != ref_old[channel]) begin
+        fail($sformatf("idle channel %0d has entries", channel));
+      end
       if (ref_has_history[channel] && epoch_before(c.epoch, ref_history_last[channel])) order_restarts++;
+      if (ref_retiring[channel]) starts_while_retiring++;
       ref_busy[channel] = 1;
       ref_known[channel] = 0;
       ref_last[channel] = c.epoch;
-      ref_staged[channel] = 0;
+      ref_start_epoch[channel] = c.epoch;
+      if (!ref_retiring[channel]) ref_staged[channel] = 0;
       entry.cmd = c;
       entry.never_late = 0;
       ref_list[channel].push_back(entry);
@@ -329,9 +342,9 @@ module tb_cmdq #(
     ref_history_last[channel] = c.epoch;
     accepted_total++;
     // Epoch of the newest sample correlated: one below the start epoch before the start
-    entry.never_late = (sched_active[channel] || ref_active[channel]) ?
+    entry.never_late = (!ref_retiring[channel] && (sched_active[channel] || ref_active[channel])) ?
         (distance(c.epoch, sched_epoch[channel]) >= 2) :
-        (distance(c.epoch, ref_list[channel][0].cmd.epoch) >= 1);
+        (distance(c.epoch, ref_start_epoch[channel]) >= 1);
     if (ref_known[channel] && !epoch_before(ref_staged_epoch[channel], c.epoch)) begin
       add_record(channel, band_of(channel), STATUS_LATE, c, entry.never_late, 1);
       return;
@@ -422,15 +435,29 @@ module tb_cmdq #(
         ref_staged_epoch[channel] = epoch;
       end
       default: begin
-        if (ref_list[channel].size() != 0) retired_with_entries++;
-        while (ref_list[channel].size() != 0) retire_head(channel, STATUS_STOPPED);
-        ref_busy[channel]   = 0;
-        ref_active[channel] = 0;
-        ref_known[channel]  = 0;
+        // Commands pushed after the stop record belong to the next activation
+        if (!ref_retiring[channel]) fail($sformatf("retire of channel %0d before its stop", channel));
+        if (ref_old[channel] != 0) retired_with_entries++;
+        repeat (ref_old[channel]) retire_head(channel, STATUS_STOPPED);
+        ref_staged[channel]   = 0;
+        ref_old[channel]      = 0;
+        ref_retiring[channel] = 0;
+        ref_active[channel]   = 0;
+        ref_known[channel]    = 0;
       end
     endcase
     expected.records_before = records_expected_total;
     expected_stages.push_back(expected);
+  endfunction
+
+  // The channel is idle for the entry checks once its stop record is queued
+  function automatic void ref_stop(input int channel);
+    if (!ref_busy[channel] || !ref_active[channel] || ref_retiring[channel]) begin
+      fail($sformatf("stop of channel %0d, which is not running", channel));
+    end
+    ref_busy[channel]     = 0;
+    ref_retiring[channel] = 1;
+    ref_old[channel]      = ref_list[channel].size();
   endfunction
 
   function automatic void ref_result(input int channel, input bit ok);
@@ -455,6 +482,8 @@ module tb_cmdq #(
       ref_busy[channel] = 0;
       ref_active[channel] = 0;
       ref_known[channel] = 0;
+      ref_retiring[channel] = 0;
+      ref_old[channel] = 0;
       ref_has_history[channel] = 0;
     end
     ref_used = 0;
@@ -514,6 +543,11 @@ module tb_cmdq #(
 
       if (stage.start_done) begin
         ref_result(done_channel, stage.start_ok);
+      end
+
+      // A push accepted in the cycle of the pulse is checked before it
+      if (stage.stop_queued) begin
+        ref_stop(int'(stage.stop_queued_channel));
       end
 
       // The window learns of an accepted START before its push is answered
@@ -673,11 +707,13 @@ module tb_cmdq #(
   logic       [31:0] sched_start  [NUM_CHANNELS];
   request_t          open_request;
   request_t          answered     [           $];
+  int                stops        [           $];  // stop records not yet queued
 
   function automatic void sched_reset();
     wishes.delete();
     presented.delete();
     answered.delete();
+    stops.delete();
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       sched_pending[channel] = 0;
       sched_staged[channel]  = 0;
@@ -693,6 +729,12 @@ module tb_cmdq #(
     r.channel = channel;
     r.epoch   = epoch;
     wishes.push_back(r);
+    sched_pending[channel] = 1;
+  endfunction
+
+  // The stop record is queued, then the retire request follows it
+  function automatic void stop_later(input int channel);
+    stops.push_back(channel);
     sched_pending[channel] = 1;
   endfunction
 
@@ -715,8 +757,10 @@ module tb_cmdq #(
       start_ready   <= 1'b0;
       start_done    <= 1'b0;
       stage_ready   <= 1'b0;
+      stop_queued   <= 1'b0;
     end else begin
       start_done  <= 1'b0;
+      stop_queued <= 1'b0;
       start_ready <= $urandom_range(99) < 60;
       stage_ready <= $urandom_range(99) < 70;
 
@@ -765,7 +809,7 @@ module tb_cmdq #(
         case (answer.kind)
           STAGE_FINAL: begin
             sched_staged[channel] = 0;
-            wish(STAGE_RETIRE, channel, '0);
+            stop_later(channel);
           end
           STAGE_RETIRE: begin
             sched_active[channel] = 0;
@@ -779,12 +823,20 @@ module tb_cmdq #(
         endcase
       end
 
+      // One stop record a cycle
+      if (stops.size() != 0) begin
+        automatic int channel = stops.pop_front();
+        stop_queued         <= 1'b1;
+        stop_queued_channel <= CHANNEL_W'(channel);
+        wish(STAGE_RETIRE, channel, '0);
+      end
+
       // Boundaries and stops of other causes
       if (sched_mode != SCHED_FREEZE && $urandom_range(99) < 60) begin
         automatic int channel = $urandom_range(NUM_CHANNELS - 1);
         if (sched_active[channel] && !sched_pending[channel] && sched_staged[channel]) begin
           if (sched_mode == SCHED_STOP_ALL || $urandom_range(99) < 2) begin
-            wish(STAGE_RETIRE, channel, '0);
+            stop_later(channel);
           end else begin
             boundary(channel);
           end
@@ -971,7 +1023,8 @@ module tb_cmdq #(
     push_mode  = PUSH_OFF;
     sched_mode = SCHED_FREEZE;
     while (push_valid || push_open || request_valid || request_open || wishes.size() != 0 ||
-           presented.size() != 0 || stage.start_valid || expected_starts.size() != 0)
+           stops.size() != 0 || presented.size() != 0 || stage.start_valid ||
+           expected_starts.size() != 0)
       @(posedge clk);
     wait_cycles(QUIET_CYCLES);
     if (level !== 9'(ref_level()))
@@ -1008,7 +1061,8 @@ module tb_cmdq #(
     push_mode  = PUSH_OFF;
     sched_mode = SCHED_STOP_ALL;
     while (any_busy() || push_open || request_valid || request_open || presented.size() != 0 ||
-           expected_starts.size() != 0 || wishes.size() != 0 || stage.start_valid)
+           expected_starts.size() != 0 || wishes.size() != 0 || stops.size() != 0 ||
+           stage.start_valid)
       @(posedge clk);
     sched_mode = SCHED_RUN;
     quiet_check(where);
@@ -1207,6 +1261,79 @@ module tb_cmdq #(
     end
   endtask
 
+  // Three channels run, A and C with commands queued and B with none. Their
+  // stop records are queued with the record sink held, so only A's commands
+  // are retired and its stage answer waits. New STARTs and other commands
+  // are then pushed for all three before B and C are retired.
+  task automatic run_stop_idle();
+    int a = 3;
+    int b = 4;
+    int c = 6;
+    int presented_before = starts_presented;
+    sched_mode       = SCHED_FREEZE;
+    starts_always_ok = 1;
+    back_to_back     = 1;
+    accept_bounded   = 1;
+    push_mode        = PUSH_SCRIPT;
+    for (int index = 0; index < 16; index++) status_seen[index] = 0;
+
+    script.push_back(scripted(CMD_START, a, 32'd10, 32'd1000));
+    script.push_back(scripted(CMD_START, b, 32'd20, 32'd2000));
+    script.push_back(scripted(CMD_START, c, 32'd30, 32'd3000));
+    wait_script("starts");
+    while (!sched_active[a] || !sched_active[b] || !sched_active[c]) @(posedge clk);
+    wait_answered(a, "first stage");
+    wait_answered(b, "first stage");
+    wait_answered(c, "first stage");
+
+    script.push_back(scripted(CMD_CARRIER, a, 32'd15, 32'h0000_0100));
+    script.push_back(scripted(CMD_CARRIER, a, 32'd16, 32'h0000_0200));
+    script.push_back(scripted(CMD_CODE_RATE, a, 32'd17, 32'h1000_0000));
+    script.push_back(scripted(CMD_CARRIER, c, 32'd40, 32'h0000_0300));
+    script.push_back(scripted(CMD_STOP, c, 32'd41, '0));
+    wait_script("commands");
+    while (expected_records.size() != 0) @(posedge clk);
+
+    // Stop records with the sink held
+    record_stall_percent = 100;
+    stop_later(a);
+    stop_later(b);
+    stop_later(c);
+    while (stops.size() != 0) @(posedge clk);
+    wait_cycles(QUIET_CYCLES);
+
+    script.push_back(scripted(CMD_CARRIER, a, 32'd50, 32'h0000_0400));
+    script.push_back(scripted(CMD_START, b, 32'd100, 32'd4000));
+    script.push_back(scripted(CMD_START, b, 32'd110, 32'd5000));
+    script.push_back(scripted(CMD_START, c, 32'd200, 32'd6000));
+    script.push_back(scripted(CMD_CARRIER, c, 32'd201, 32'h0000_0500));
+    script.push_back(scripted(CMD_START, a, 32'd300, 32'd7000));
+    wait_script("pushes after the stop records");
+    if (!ref_retiring[b] || !ref_retiring[c]) fail("stop idle: B or C was retired before the pushes");
+    if (starts_while_retiring != 2) begin
+      fail($sformatf("stop idle: %0d STARTs taken before their retirement, expected 2",
+                     starts_while_retiring));
+    end
+    wait_cycles(IDLE_HOLD_CYCLES);
+    if (starts_presented != presented_before + 3) begin
+      fail("stop idle: a START was presented before its channel was retired");
+    end
+
+    // Release: the retirements, then the new STARTs
+    accept_bounded       = 0;
+    record_stall_percent = 30;
+    quiet_check("stop idle released");
+    if (!sched_active[a] || !sched_active[b] || !sched_active[c]) begin
+      fail("stop idle: a new START was not applied");
+    end
+    check_status_count("stop idle", STATUS_STOPPED, 5);
+    check_status_count("stop idle", STATUS_NOT_IDLE, 1);
+    check_status_count("stop idle", STATUS_OUT_OF_ORDER, 1);
+    check_status_count("stop idle", STATUS_APPLIED, 6);
+    check_status_count("stop idle", STATUS_LATE, 0);
+    stop_all("stop idle stopped");
+  endtask
+
   task automatic run_random();
     // Start, then mixed traffic
     start_channels(NUM_CHANNELS);
@@ -1297,12 +1424,18 @@ module tb_cmdq #(
         stop_all("first access");
         run_held_status();
       end
+      "stop_idle": begin
+        wait_cycles(QUIET_CYCLES);
+        stop_all("first access");
+        run_stop_idle();
+      end
       "random": run_random();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
 
     $display("tb_cmdq: %0d stage writes, %0d starts, %0d refusals, %0d late at staging, %0d ahead",
              stage_writes, starts_presented, refusals_seen, late_at_staging, ahead_checked);
+    $display("tb_cmdq: %0d STARTs taken before their channel was retired", starts_while_retiring);
     $display("tb_cmdq: applied %0d, bad channel %0d, bad field %0d, out of order %0d",
              status_seen[STATUS_APPLIED], status_seen[STATUS_BAD_CHANNEL],
              status_seen[STATUS_BAD_FIELD], status_seen[STATUS_OUT_OF_ORDER]);
