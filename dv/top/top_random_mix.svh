@@ -538,7 +538,7 @@ task automatic mix_start(input int channel);
 
   // A start in an earlier timebase is outside the intact window as well,
   // which the model shows by stopping the channel at once.
-  if (mix_check_overruns && !stale && !kgm_chan_active(channel)) mix_stale[channel] = 1'b1;
+  if (!stale && !kgm_chan_active(channel)) mix_stale[channel] = 1'b1;
 
   // A STOP for the start epoch before the first sample is applied (no
   // dumps) or late (section 5.3).
