@@ -176,6 +176,10 @@ module kg_cmdq
   logic         [NUM_CHANNELS-1:0] nonempty_q;
   flag_update_t                    flag_update;
   logic                            flag_write;
+  logic                            stop_valid;
+
+  assign stop_valid = stage.stop_queued &&
+      {1'b0, stage.stop_queued_channel} < (CHANNEL_W + 1)'(NUM_CHANNELS);
 
   kg_cmdq_flags #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -185,7 +189,7 @@ module kg_cmdq
       .write         (flag_write),
       .update        (flag_update),
       .channel       (channel_q),
-      .stop          (stage.stop_queued),
+      .stop          (stop_valid),
       .stop_channel  (channel_index_t'(stage.stop_queued_channel)),
       .write_q       (flag_write_q),
       .busy_q        (busy_q),
