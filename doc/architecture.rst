@@ -534,11 +534,11 @@ checks take the channel as idle once the scheduler has queued its stop
 record, although the retirement can wait behind a held dump ring. A START
 accepted in that time is linked behind the old commands, the retirement ends
 at it, and it is presented to the scheduler only after the retirement. The
-old commands' STOPPED records therefore precede every record of the new
-activation. The epoch-order check restarts with each START. A START names the start sample,
-and the phases and rates at that sample come from the configuration. Handover
-from acquisition is a START that firmware computes from an acquisition
-record.
+old commands' STOPPED records therefore precede the new START's status
+record and the dumps of its activation. The epoch-order check restarts with
+each START. A START names the start sample, and the phases and rates at that
+sample come from the configuration. Handover from acquisition is a START that
+firmware computes from an acquisition record.
 
 4.6 Code slews
 --------------
