@@ -205,6 +205,7 @@ module kg_cmdq
   logic                                              start_push;
   logic                                              start_pop;
   channel_index_t                                    start_pending_channel;
+  logic                                              start_pending_retiring;
   logic           [      $clog2(NUM_CHANNELS+1)-1:0] start_count;
   logic           [$clog2(STARTS_OUTSTANDING+1)-1:0] presented_count;
   logic           [$clog2(STARTS_OUTSTANDING+1)-1:0] result_count;
@@ -223,8 +224,10 @@ module kg_cmdq
       .rst_n            (rst_n),
       .push             (start_push),
       .push_channel     (channel_q),
+      .push_retiring    (channel_active_q),
       .pop              (start_pop),
       .pending_channel  (start_pending_channel),
+      .pending_retiring (start_pending_retiring),
       .pending_count    (start_count),
       .push_ready       (start_fifo_ready),
       .present          (start_accepted),
@@ -302,14 +305,15 @@ module kg_cmdq
   assign result_waiting = result_count != '0 || stage.start_done;
   assign want_stage = stage.req_valid && !answer_pending;
   assign want_push = command.req_valid;
-  assign want_present = start_count != '0 && !start_valid_q && !answer_pending && present_clear_q &&
-      presented_count != ($clog2(
+  assign want_present = start_count != '0 && !start_valid_q && !answer_pending &&
+      (!start_pending_retiring || present_clear_q) && presented_count != ($clog2(
       STARTS_OUTSTANDING + 1
   ))'(STARTS_OUTSTANDING);
 
-  // A START waits at the head of the start FIFO until the commands of its
-  // channel's last activation have been retired. The lookup is registered,
-  // so it is not used in the cycle after the head changes.
+  // A START taken while its channel was still active waits at the head of
+  // the start FIFO until the channel's old commands have been retired. The
+  // lookup is registered, so it is not used in the cycle after the head
+  // changes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       present_clear_q <= 1'b0;

@@ -9,11 +9,13 @@ module kg_cmdq_starts #(
     input logic clk,
     input logic rst_n,
 
-    // STARTs in push order
+    // STARTs in push order, each with whether its channel was still active
     input  logic                              push,
     input  logic [  $clog2(NUM_CHANNELS)-1:0] push_channel,
+    input  logic                              push_retiring,
     input  logic                              pop,
     output logic [  $clog2(NUM_CHANNELS)-1:0] pending_channel,
+    output logic                              pending_retiring,
     output logic [$clog2(NUM_CHANNELS+1)-1:0] pending_count,
     output logic                              push_ready,
 
@@ -41,20 +43,20 @@ module kg_cmdq_starts #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read words, zero while their FIFO is empty because the storage is not reset
-  logic [$clog2(NUM_CHANNELS)-1:0] pending_word;
+  logic [  $clog2(NUM_CHANNELS):0] pending_word;
   logic [$clog2(NUM_CHANNELS)-1:0] presented_word;
   logic                            result_word;
 
   // A channel holds at most one START, so this FIFO never fills
   kg_fifo #(
-      .WIDTH($clog2(NUM_CHANNELS)),
+      .WIDTH($clog2(NUM_CHANNELS) + 1),
       .DEPTH(NUM_CHANNELS)
   ) start_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .wr_valid(push),
       .wr_ready(push_ready),
-      .wr_data (push_channel),
+      .wr_data ({push_retiring, push_channel}),
       .rd_valid(pending_valid),
       .rd_ready(pop),
       .rd_data (pending_word),
@@ -91,7 +93,8 @@ module kg_cmdq_starts #(
       .count   (result_count)
   );
 
-  assign pending_channel   = (pending_count != '0) ? pending_word : '0;
+  assign pending_channel   = (pending_count != '0) ? pending_word[$clog2(NUM_CHANNELS)-1:0] : '0;
+  assign pending_retiring  = (pending_count != '0) && pending_word[$clog2(NUM_CHANNELS)];
   assign presented_channel = (presented_count != '0) ? presented_word : '0;
   assign result_ok         = (result_count != '0) && result_word;
 
