@@ -1031,8 +1031,13 @@ sample without dumps.
 
 When a channel stops for any reason, each command still queued for it is
 retired with the status STOPPED, in queue order, after its channel-stop
-record. The channel is then idle, and a new START restarts the epoch-order
-check. A channel-stop record enters the dump ring after every status
+record. The channel is idle once that record has been queued, so a command
+pushed for it from then on meets the entry checks of an idle channel at
+once, while those STOPPED records may still be waiting. The status record of
+a command that fails an entry check is formed at its push and can precede
+them. A START accepted in that time restarts the epoch-order check, and its
+status record and every later record of the channel follow them. A
+channel-stop record enters the dump ring after every status
 record of that channel emitted before it, except the CONFIG stop, which
 precedes its START's status.
 
