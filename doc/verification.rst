@@ -1364,6 +1364,11 @@ this specification, and each has rows of its own.
    * - A restart while engines are mid-block after a dump
      - ``sched_restart_cut``, ``sched_restart_cut_jobs2_e2``,
        ``top_channel_restart_mid_block``
+   * - A restart or overrun after an epoch that ends on a block's last
+       sample
+     - ``corr_block_end_tic_l8``, ``corr_block_end_tic_l4``,
+       ``sched_restart_cut_block_end``, ``top_epoch_end_restart``,
+       ``top_epoch_end_overrun``, ``top_overrun``
    * - Restarts behind a held measurement ring
      - ``time_timebase_held``, ``time_timebase_held_random``,
        ``top_time_restart_held``
@@ -1382,7 +1387,8 @@ this specification, and each has rows of its own.
      - ``top_queue_status_drain``, ``top_stop_order_held``
    * - A START and other commands pushed after a channel's stop record and
        before its queued commands are retired
-     - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``
+     - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``,
+       ``top_start_after_stop``, ``top_start_after_stop_layout``
 
 3 Coverage closure
 ==================
