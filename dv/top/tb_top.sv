@@ -336,6 +336,7 @@ module tb_top;
   `include "top_stop_order_held.svh"
   `include "top_meet_ring_queue.svh"
   `include "top_start_after_stop.svh"
+  `include "top_push_after_stop.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -425,6 +426,7 @@ module tb_top;
       "top_stop_order_held": test_stop_order_held();
       "top_meet_ring_queue": test_meet_ring_queue();
       "top_start_after_stop": test_start_after_stop();
+      "top_push_after_stop": test_push_after_stop();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
