@@ -58,6 +58,35 @@ function automatic void check_after_stop_records(input int channel, input logic 
   end
 endfunction
 
+// New start phase and rates through the window of an idle channel, read
+// back. Period and secondary index go to zero because the secondary
+// lengths in the window are left as they were.
+task automatic after_stop_window(input int channel);
+  channel_words_t words;
+  logic [31:0] data;
+
+  l5_channel_words(AFTER_STOP_LENGTH, fast_code_rate(L5_BAND), words);
+  words[CH_START_CHIP][31:16] = 16'd0;
+  u_axil.write(REG_CH_SELECT, 32'(channel));
+  u_axil.write(REG_CH_WORD, 32'(CH_START_FRACTION));
+  u_axil.check_bresp = 1'b0;
+  for (int word = CH_START_FRACTION; word <= CH_START_CARRIER_RATE; word++) begin
+    u_axil.write(REG_CH_DATA, words[word]);
+    if (u_axil.last_bresp != RESP_OKAY) begin
+      fail($sformatf("channel %0d: window word %0d refused after the stop record", channel, word));
+    end
+  end
+  u_axil.check_bresp = 1'b1;
+  u_axil.write(REG_CH_WORD, 32'(CH_START_FRACTION));
+  for (int word = CH_START_FRACTION; word <= CH_START_CARRIER_RATE; word++) begin
+    u_axil.read(REG_CH_DATA, data);
+    if (data != words[word]) begin
+      fail($sformatf("channel %0d: window word %0d reads 0x%08h, 0x%08h written", channel, word,
+                     data, words[word]));
+    end
+  end
+endtask
+
 function automatic bit after_stop_ready(input int channel, input int queued);
   if (stop_reason[channel] == 0) return 1'b0;
   for (int q = 0; q < queued; q++) begin
@@ -69,8 +98,9 @@ endfunction
 // Every channel waits for a start sample far ahead, and about half queue
 // rate commands for later epochs. After a restart the ring is read every
 // 40 cycles. Once a channel's stop record and the STOPPED records of its
-// queued commands have been read, it gets a new START, or for some
-// channels a CARRIER_RATE, which an idle channel refuses as out of order.
+// queued commands have been read, it gets a new START, half of them after
+// new window words, or for some channels another command, which an idle
+// channel refuses as out of order.
 task automatic test_start_after_stop();
   logic [31:0] first_epoch[NUM_CHANNELS];
   longint unsigned first_start[NUM_CHANNELS];
@@ -81,6 +111,7 @@ task automatic test_start_after_stop();
   longint unsigned read_cycle[NUM_CHANNELS];
   longint unsigned push_cycle[NUM_CHANNELS];
   after_stop_state_e state[NUM_CHANNELS];
+  logic [3:0] other_opcode[NUM_CHANNELS];
   int queued_total = 0;
   int done = 0;
   int applied = 0;
@@ -160,6 +191,9 @@ task automatic test_start_after_stop();
           if (after_stop_ready(channel, queued[channel])) begin
             check_after_stop_records(channel, first_epoch[channel], first_start[channel],
                                      queued[channel]);
+            if (start_again[channel] && $urandom_range(1) == 1) begin
+              after_stop_window(channel);
+            end
             if (start_again[channel]) begin
               new_epoch[channel] = $urandom;
               new_start[channel] = timebase_count / BAND_DECIMATION[L5_BAND] +
@@ -167,10 +201,13 @@ task automatic test_start_after_stop();
               fw_start(channel, L5_BAND, new_start[channel], new_epoch[channel],
                        8'(TAG_AFTER_NEW), BAND_MIN_CHIPS[L5_BAND], BAND_MAX_CODE_RATE[L5_BAND]);
             end else begin
-              fw_push(channel, OPCODE_CARRIER_RATE, 0, 8'(TAG_AFTER_NEW), first_epoch[channel] + 32'd8,
-                      {32'd0, $urandom}, resp);
-              if (resp != RESP_OKAY) fail($sformatf("channel %0d: CARRIER_RATE push refused",
-                                                    channel));
+              other_opcode[channel] = push_after_other_opcode();
+              fw_push(channel, other_opcode[channel],
+                      (other_opcode[channel] == OPCODE_LOOP_MODE) ? $urandom_range(3) : 0,
+                      8'(TAG_AFTER_NEW), first_epoch[channel] + 32'd8,
+                      push_after_payload(other_opcode[channel]), resp);
+              if (resp != RESP_OKAY) fail($sformatf("channel %0d: push of opcode %0d refused",
+                                                    channel, other_opcode[channel]));
             end
             push_cycle[channel] = u_watchdog.cycles;
             state[channel] = AFTER_PUSHED;
@@ -180,7 +217,8 @@ task automatic test_start_after_stop();
           if (status_of[channel].exists(TAG_AFTER_NEW)) begin
             int code = status_of[channel][TAG_AFTER_NEW];
             int want = start_again[channel] ? STATUS_APPLIED : STATUS_OUT_OF_ORDER;
-            string command = start_again[channel] ? "START" : "CARRIER_RATE";
+            string command = start_again[channel] ? "START" :
+                $sformatf("opcode %0d", other_opcode[channel]);
 
             if (code != want) begin
               fail($sformatf(
@@ -209,7 +247,7 @@ task automatic test_start_after_stop();
     wait_core(AFTER_STOP_POLL_CYCLES);
   end
   drain_interval = DRAIN_INTERVAL_CYCLES;
-  $display("tb_top: %0d channels answered: %0d STARTs APPLIED, %0d CARRIER_RATE pushes OUT_OF_ORDER, %0d commands were queued at the restart",
+  $display("tb_top: %0d channels answered: %0d STARTs APPLIED, %0d other pushes OUT_OF_ORDER, %0d commands were queued at the restart",
            done, applied, refused, queued_total);
   if (late_pushes != 0) begin
     $display("tb_top: %0d pushes were answered more than %0d cycles after their stop record was read",
