@@ -1365,9 +1365,9 @@ this specification, and each has rows of its own.
        ``top_channel_restart_mid_block``
    * - A restart or overrun after an epoch that ends on a block's last
        sample
-     - ``corr_block_end_tic_l8``, ``corr_block_end_tic_l4``,
-       ``sched_restart_cut_block_end``, ``top_epoch_end_restart``,
-       ``top_epoch_end_overrun``, ``top_overrun``
+     - ``top_epoch_end_restart``, ``top_epoch_end_overrun``, their
+       ``_layout`` and second-seed rows, and ``top_overrun`` (known
+       failures)
    * - Restarts behind a held measurement ring
      - ``time_timebase_held``, ``time_timebase_held_random``,
        ``top_time_restart_held``
@@ -1387,7 +1387,9 @@ this specification, and each has rows of its own.
    * - A START and other commands pushed after a channel's stop record and
        before its queued commands are retired
      - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``,
-       ``top_start_after_stop``, ``top_start_after_stop_layout``
+       ``top_start_after_stop``, ``top_start_after_stop_layout``,
+       their second-seed rows, ``top_push_after_stop``,
+       ``top_push_after_stop_layout``
 
 3 Coverage closure
 ==================
