@@ -1389,7 +1389,8 @@ this specification, and each has rows of its own.
      - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``,
        ``top_start_after_stop``, ``top_start_after_stop_layout``,
        their second-seed rows, ``top_push_after_stop``,
-       ``top_push_after_stop_layout``
+       ``top_push_after_stop_layout`` (known failure, by the epoch end on
+       a block's last sample before its overrun)
 
 3 Coverage closure
 ==================

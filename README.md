@@ -105,9 +105,9 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +162 ps (977,312 cells): +12 ps beyond the 150 ps setup margin of the constraints, on the replica window's code walk | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +12.0 ps, that is -138.0 ps against the period less the 150 ps setup margin, on the replica window's pilot code count | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (774,054 cells) | `make gates` |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +154 ps (981,489 cells): +4 ps beyond the 150 ps setup margin of the constraints, on the L1 notch tone product | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -10.5 ps (missed), that is -160.5 ps against the period less the 150 ps setup margin, on the replica window's data code count | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (773,273 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
@@ -123,10 +123,13 @@ is wiring. The two transforms are compared with a 10 GB budget
 (`tools/README.rst`). Every input port of a unit is driven by a
 `BUFx2_ASAP7_75t_R` and every output port carries 4 fF, in `syn/unit.sdc`
 as in `syn/constraints.sdc`. The runs gave the results in the following
-table, with slack in picoseconds. Each unit was run in one of five
+table, with slack in picoseconds. Each unit was run in one of several
 checkouts taken during this tree's work, and the synthesized files of every
-unit are the same in that checkout as in this tree. The engine and the loop
-were laid out again after their retiming. The scheduler is
+unit are the same in that checkout as in this tree. The command queue and
+the scheduler were laid out again after the mend of the idle channel after
+its stop record. The other 24 units were not laid out again, because none
+of their RTL changed apart from a new signal in the stage interface
+(`kg_if_stage`), which they do not use. The scheduler is
 repaired for hold with a margin of 15 ps, after a run without it missed
 hold by 2.2 ps at the fast corner.
 
@@ -138,8 +141,8 @@ hold by 2.2 ps at the fast corner.
 | `kg_ring` | 3,618 | +514.6 | +565.7 | +39.7 | +18.0 | 0 | equivalent | pass |
 | `kg_regs` | 32,819 | +573.0 | +796.3 | +43.5 | +12.2 | 0 | equivalent | pass |
 | `kg_dma` | 23,161 | +209.0 | +420.9 | +14.5 | +15.9 | 0 | equivalent | pass |
-| `kg_cmdq` | 27,422 | +307.5 | +729.8 | +62.6 | +18.6 | 0 | equivalent | pass |
-| `kg_sched` | 75,825 | +53.6 | +304.7 | +28.0 | +13.1 | 0 | equivalent | pass |
+| `kg_cmdq` | 28,589 | +268.7 | +741.5 | +64.4 | +20.7 | 0 | equivalent | pass |
+| `kg_sched` | 75,732 | +82.4 | +328.5 | +39.3 | +13.5 | 0 | equivalent | pass |
 | `kg_loop` | 57,233 | +115.2 | +358.7 | +24.9 | +15.1 | 0 | equivalent | pass |
 | `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
 | `kg_corr` | 123,127 | +195.3 | +427.5 | +23.7 | +12.3 | 0 | equivalent | pass |
@@ -161,32 +164,29 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
-- Two rows fail and are marked known-fail. `top_overrun` (seed 43)
-  passed on the tree before, and fails since new top-level tests moved its
-  random draws. Its channel 51 ends epoch 4 on sample 15,359, the last
-  sample of a block it read, and is stopped OVERRUN at its next dispatch.
-  The design writes no dump of epoch 4 and a stop record naming epoch 4,
-  next sample 15,360, where by sections 4.4, 4.11 and 7.5 the dump of
-  epoch 4 is due and the record names epoch 5. The engine's job preparation
-  counts an epoch end on the last sample of a block as outside the block,
-  so its dump waits for the next block's dispatch and is lost when that
-  block is overrun. The resume point of a block cut by a restart wraps in
-  the same case, so a TIMEBASE stop record can name a sample 1,024 too
-  early. A mend that closed such an epoch in its own block's job passed
-  `top_overrun`, the engine and scheduler rows, but made
-  `top_random_mix_reset_seed407` retire queued commands STOPPED where the
-  model gives OUT_OF_ORDER, and was not taken. `top_random_mix_tic_seed413`, a new
-  seed, sees a START pushed 3,266 cycles after its channel's TIMEBASE stop
-  record was read come back NOT_IDLE, where section 4.1 makes the channel
-  idle once that record is queued. The command queue clears a channel's
-  busy flag only when the scheduler's retire request for it arrives, and
-  that request waited about 3,800 cycles behind the retirements of other
-  channels, each of which waits for its status records to reach the dump
-  ring. Other commands pushed in that time are retired STOPPED where an
-  idle channel answers OUT_OF_ORDER. A mend that held such pushes until
-  the retirement was tried and dropped, because a push must be answered
-  whatever the state of the rings (section 5.1). Both are faults of the
-  design, and neither is mended in this tree.
+- Eight rows fail and are marked known-fail: `top_overrun` (seed 43),
+  `top_epoch_end_restart`, `top_epoch_end_overrun`, their layout-build and
+  second-seed rows, and `top_push_after_stop_layout` (seed 461), whose
+  channel 11 overruns after an epoch ending on sample 13,311. An epoch that ends on the last sample of a block
+  is dumped only by the channel's next job, because the engine's job
+  preparation counts an epoch boundary at offset 1,024 as outside the
+  block. A restart or an overrun found at that next dispatch then loses
+  the dump, and the stop record names the finished epoch, where by
+  sections 4.4, 4.11 and 7.5 its dump is due and the record names the
+  epoch after it. The resume point of a block cut by a restart wraps 1,024
+  to 0 in the same case, so a TIMEBASE stop record can name a sample 1,024
+  too early. A mend that closed such an epoch in its own job, and applied
+  the next epoch's update at the next job, passed these rows but left the
+  loop's update for the epoch after to overwrite the waiting one in the
+  channel's single loop-stage slot, so that epoch ran on the wrong loop
+  rates (`top_loop_mid_group`, `top_random_mix_reset` and
+  `top_random_mix_seed403` failed). It was taken back. The mend needs a
+  loop-stage slot for each of two epochs.
+- The command queue takes a channel as idle two cycles after the
+  scheduler queues its stop record, so a push in those two cycles still
+  finds it active. Firmware cannot have read the record by then, because
+  the record must first be written to the dump ring in memory. This was
+  reasoned, not tested.
 - The testbench's `stop_channels` waits for a stop record for four of the
   channel's shortest epochs and 8,192 samples, unless the test states the
   channel's longest epoch. Only `time_start_channels` states it today. A
@@ -210,17 +210,16 @@ hold by 2.2 ps at the fast corner.
   `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
   runs 11 short top rows; the other top rows, the further parameter sets and
   the model rows are not counted. The loop proof is bounded at depth 112.
-- `make synth` of the whole top (977,312 cells) is constrained with a
+- `make synth` of the whole top (981,489 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  layout estimate then meets 575 MHz by 162 ps and the netlist as written
-  by 12.0 ps. The worst paths as written are the replica window's pilot
-  code count (+12.0 ps at 575 MHz), the loop's multipliers (+29), the
-  notch tone products (+31) and the loop's CORDIC normalization (+37). Two
-  runs before the retiming of the replica window and the CORDIC missed as
-  written, by 3.5 ps on the window's state to its segment registers and,
-  once that was retimed, by 6.7 ps on the CORDIC's shift register, whose
-  RTL had met in earlier runs. The unit
+  layout estimate then meets 575 MHz by 154 ps, but the netlist as written
+  misses it by 10.5 ps on the replica window's data code count
+  (`count_four_q`), followed by the loop's multipliers (+27 ps). The
+  replica window's RTL is the same as in the run before, which met as
+  written by 12.0 ps on the same window's pilot count. Only the command
+  queue and the scheduler changed, so the miss is a variation of
+  synthesis, and the path is not fixed in this tree. The unit
   constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`) carry
   no such margin, and their units were not synthesized alone on this tree
   apart from `make pnr`. Results of nearly the same RTL have moved by 100
@@ -232,8 +231,8 @@ hold by 2.2 ps at the fast corner.
   the release is taken. The front end, ingest, rings and DMA do not use
   trees, because their first sample or response can arrive in the restart
   or reset cycle.
-- `make pnr` was run unit by unit, in eight calls on five checkouts, not in
-  one call. The transforms (135,489 and 135,789 cells) are above the size at
+- `make pnr` was run unit by unit, in ten calls on several checkouts,
+  not in one call. The transforms (135,489 and 135,789 cells) are above the size at
   which a 6 GB equivalence job answers, and they are given 10 GB. Detailed
   routing of the forward and inverse transforms took seven and eight passes
   to reach no violation. The port drive and load are assumed values, not
