@@ -342,8 +342,11 @@ table.
 ------------------------
 
 A channel is tied to one sub-band and moves through that sub-band's blocks
-in order. Its context holds the index of its next block and, for its first
-block, the start sample from which lanes are enabled. The scheduler marks a
+in order. Its context holds its next sample, whose block is its next block
+and from which lanes are enabled. That sample is the first of the block,
+except for the start sample and the last sample of a block that a job held
+back (section 4.3), which the next job on the same block correlates. The
+scheduler marks a
 channel ready when it is active, its next block is complete, its staged
 update is ready (including any slew position), no loop update is pending for
 it and it is not held.
@@ -368,10 +371,11 @@ engine's end-of-block tag check fails.
 A restart clears the engines and drops the write-back of every block in
 progress, although dumps of epochs that ended earlier in those blocks may
 already be in the dump queue. The scheduler therefore keeps, per channel, a
-flag and the in-block offset of its newest dump handed on
+flag and the offset after the last sample of its newest dump handed on
 (``kg_sched_resume``), until the write-back commits or the channel stops, and
 the stop sequencer builds the TIMEBASE record from the epoch after that dump
-and its first sample. At a restart, a channel whose START is queued or being
+and its first sample. An offset of 1,024 names the first sample of the next
+block. At a restart, a channel whose START is queued or being
 positioned is marked, and it is halted with TIMEBASE as soon as its START
 makes it active.
 
@@ -450,9 +454,23 @@ split costs one cycle, and none when the boundary falls on the first lane of
 a group (measured by ``make test``, rows ``corr_split_l8`` and
 ``corr_split_l4``).
 
-The boundary takes a pass of its own, without lanes, in two cases: before a
-stop, and at a TIC on the boundary sample (the latch then sees the new
-epoch). A slew is applied by the second pass like the other fields of the
+The boundary takes a pass of its own, without lanes, in three cases: before a
+stop, at a TIC on the boundary sample (the latch then sees the new epoch),
+and at the end of the block when the epoch ends on its last sample.
+
+An epoch that ends on the last sample of a block is dumped by that block's
+job, and the position saved names the next epoch with no sample of it.
+The staged update of the next epoch is applied there only when it stops the
+channel. Otherwise it is applied at the first sample of the next job, as the
+update of a start epoch is, and the scheduler stages the epoch after it only
+once that job has correlated samples of the epoch. A command for that later
+epoch therefore stays open to pushes until the epoch's first sample has been
+correlated. A job that begins its epoch in this way, or a START job, cannot
+close the epoch, because the update of the epoch after it is not staged yet.
+When its epoch ends on the last sample of its block, the job stops before that
+sample, and the next job on the same block correlates it and closes the
+epoch. The scheduler adds one to the lag of such a channel at the
+write-back, because its next block is the one it has just read. A slew is applied by the second pass like the other fields of the
 update. Its lanes read the slewed replica window (section 4.4), and the
 1/256-chip part of the slew is added to the pass step and to each lane
 offset, so no pass of its own moves the code. With that fraction, a pass

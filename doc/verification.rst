@@ -155,7 +155,8 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - ``corr_ref.c``
      - Random codes, modulations and tap offsets, rate, tap, slew and stop
        commands on random epochs, TICs, an overwritten block, epochs ending
-       at a block end, timebase restart and core reset, four and eight lanes
+       at a block end and jobs held back one sample before such an end,
+       timebase restart and core reset, four and eight lanes
    * - ``tb_loop``
      - ``kg_loop``
      - ``loop_ref.c``, and ``kg_loop_model.c`` in the directed filter tests

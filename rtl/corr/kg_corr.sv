@@ -59,6 +59,7 @@ module kg_corr
   logic         [SLOTS-1:0][              31:0]                   new_carrier_rate;
   logic         [SLOTS-1:0][   TAP_OFFSETS-1:0][TAP_OFFSET_W-1:0] new_taps;
   logic         [SLOTS-1:0]                                       boundary_inside;
+  logic         [SLOTS-1:0]                                       boundary_at_end;
   logic         [SLOTS-1:0]                                       stop_inside;
   logic         [SLOTS-1:0]                                       tic_inside;
   logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_first;
@@ -112,6 +113,7 @@ module kg_corr
       .new_carrier_rate   (new_carrier_rate),
       .new_taps           (new_taps),
       .boundary_inside    (boundary_inside),
+      .boundary_at_end    (boundary_at_end),
       .stop_inside        (stop_inside),
       .tic_inside         (tic_inside),
       .job_first          (job_first),
@@ -213,6 +215,7 @@ module kg_corr
       .slot_update_q      (slot_update_q),
       .slot_start_q       (slot_start_q),
       .boundary_inside    (boundary_inside),
+      .boundary_at_end    (boundary_at_end),
       .stop_inside        (stop_inside),
       .tic_inside         (tic_inside),
       .job_first          (job_first),

@@ -37,6 +37,7 @@ module kg_corr_jobs
 
     // Job constants
     output logic [SLOTS-1:0]                     boundary_inside,
+    output logic [SLOTS-1:0]                     boundary_at_end,
     output logic [SLOTS-1:0]                     stop_inside,
     output logic [SLOTS-1:0]                     tic_inside,
     output logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first,
@@ -92,27 +93,20 @@ module kg_corr_jobs
     end
   end
 
-  // The neighbouring block indices are formed in halves over two cycles,
-  // long before the job needs them
+  // The next block index is formed in halves over two cycles, long before
+  // the job needs it
   localparam int BLOCK_LOW_W = BLOCK_INDEX_W / 2;
   localparam int BLOCK_HIGH_W = BLOCK_INDEX_W - BLOCK_LOW_W;
 
   logic [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_next_block_q;
-  logic [SLOTS-1:0][BLOCK_INDEX_W-1:0] slot_previous_block_q;
   logic [SLOTS-1:0][BLOCK_LOW_W:0] next_low_q;
-  logic [SLOTS-1:0][BLOCK_LOW_W:0] previous_low_q;
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       next_low_q[slot] <= {1'b0, slot_block_q[slot][BLOCK_LOW_W-1:0]} + 1'b1;
-      previous_low_q[slot] <= {1'b0, slot_block_q[slot][BLOCK_LOW_W-1:0]} - 1'b1;
       slot_next_block_q[slot] <= {
         slot_block_q[slot][BLOCK_INDEX_W-1:BLOCK_LOW_W] + BLOCK_HIGH_W'(next_low_q[slot][BLOCK_LOW_W]),
         next_low_q[slot][BLOCK_LOW_W-1:0]
-      };
-      slot_previous_block_q[slot] <= {
-        slot_block_q[slot][BLOCK_INDEX_W-1:BLOCK_LOW_W] - BLOCK_HIGH_W'(previous_low_q[slot][BLOCK_LOW_W]),
-        previous_low_q[slot][BLOCK_LOW_W-1:0]
       };
     end
   end
@@ -147,8 +141,10 @@ module kg_corr_jobs
   logic [SLOTS-1:0]                     start_stop;
   logic [SLOTS-1:0]                     start_slew;
   logic [SLOTS-1:0]                     mid_update;
+  logic [SLOTS-1:0]                     mid_applied;
   logic [SLOTS-1:0]                     slew_window;
   logic [SLOTS-1:0]                     boundary_inside_next;
+  logic [SLOTS-1:0]                     boundary_at_end_next;
   logic [SLOTS-1:0]                     stop_inside_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_first_next;
   logic [SLOTS-1:0][BLOCK_OFFSET_W-1:0] job_end_next;
@@ -159,7 +155,12 @@ module kg_corr_jobs
     chan_cfg_t           cfg;
     chan_state_t         saved;
     chan_update_t        update;
-    logic         [12:0] boundary_sum;
+    logic         [12:0] boundary_sum_q;
+    logic                boundary_none_q;
+    logic                boundary_within;
+    logic                boundary_last;
+    logic                epoch_fresh;
+    logic                start_held;
     logic                unused_fields;
 
     assign cfg = slot_cfg_q[slot];
@@ -177,29 +178,61 @@ module kg_corr_jobs
     assign new_taps[slot] = update.taps_valid ? update.tap_offsets : saved.tap_offsets;
 
     // A START is an epoch boundary of its own: an update for the start
-    // epoch applies at the start sample. Any other update applies at the
-    // first sample of the epoch it names, the one after the current epoch.
-    assign start_update[slot] = slot_start_q[slot] && update.valid && (update.epoch == saved.epoch);
+    // epoch applies at the start sample, and so does an update for an epoch
+    // that began with the block (no sample of it correlated yet). Any other
+    // update applies at the first sample of the epoch it names, the one
+    // after the current epoch.
+    assign epoch_fresh = slot_start_q[slot] || (saved.sample_count == '0);
+    assign start_update[slot] = epoch_fresh && update.valid && (update.epoch == saved.epoch);
     assign start_stop[slot] = start_update[slot] && update.stop;
     assign start_slew[slot] = start_update[slot] && update.slew_valid && !update.stop;
     assign mid_update[slot]   = !start_update[slot] && update.valid &&
         (update.epoch == saved.epoch + 1'b1);
 
-    assign job_first_next[slot]       = slot_start_q[slot] ?
-        BLOCK_OFFSET_W'(slot_start_sample_q[slot][BLOCK_SHIFT-1:0]) : '0;
-    assign boundary_sum = 13'(job_first_next[slot]) + 13'(boundary_samples[slot]);
-    assign boundary_inside_next[slot] = !start_stop[slot] && (boundary_samples[slot] != 12'hFFF) &&
-        (boundary_sum < 13'(BLOCK_SAMPLES));
-    assign job_boundary_next[slot] = BLOCK_OFFSET_W'(boundary_sum);
+    // Every job starts at the next sample of its context, which is the
+    // first sample of the block except for a START or a job held back
+    assign job_first_next[slot] = BLOCK_OFFSET_W'(slot_start_sample_q[slot][BLOCK_SHIFT-1:0]);
+
+    // The boundary offset is registered before its compares
+    always_ff @(posedge clk) begin
+      boundary_sum_q  <= 13'(job_first_next[slot]) + 13'(boundary_samples[slot]);
+      boundary_none_q <= (boundary_samples[slot] == 12'hFFF);
+    end
+
+    // An epoch that ends on the last sample of the block ends in this job,
+    // and the update of the next epoch waits for the next job's first sample
+    // unless it stops the channel. The next epoch's own successor is staged
+    // only once a sample of it is correlated, so that a command for it stays
+    // open to pushes until then. A job whose epoch has no sample correlated
+    // yet therefore holds back the last sample instead, and the next job on
+    // the same block closes the epoch with the staged update.
+    assign boundary_within = !boundary_none_q && (boundary_sum_q <= 13'(BLOCK_SAMPLES));
+    assign boundary_last = (boundary_sum_q == 13'(BLOCK_SAMPLES));
+    assign start_held = epoch_fresh && boundary_last;
+    assign boundary_inside_next[slot] = !start_stop[slot] && boundary_within && !start_held;
+    assign job_boundary_next[slot] = BLOCK_OFFSET_W'(boundary_sum_q);
     assign stop_inside_next[slot] = boundary_inside_next[slot] && mid_update[slot] && update.stop;
-    assign job_end_next[slot]         = start_stop[slot] ? job_first_next[slot] :
-        (stop_inside_next[slot] ? job_boundary_next[slot] : BLOCK_END);
+    assign boundary_at_end_next[slot] = (boundary_inside_next[slot] && boundary_last) ||
+        stop_inside_next[slot];
+
+    always_comb begin
+      if (start_stop[slot]) begin
+        job_end_next[slot] = job_first_next[slot];
+      end else if (stop_inside_next[slot]) begin
+        job_end_next[slot] = job_boundary_next[slot];
+      end else if (start_held) begin
+        job_end_next[slot] = BLOCK_END - 1'b1;
+      end else begin
+        job_end_next[slot] = BLOCK_END;
+      end
+    end
     assign job_tic_next[slot] = BLOCK_OFFSET_W'(slot_tic_sample_q[slot][BLOCK_SHIFT-1:0]);
 
     // The slewed window is filled for a slew at the start sample or at an
     // epoch end inside the block
-    assign slew_window[slot] = start_slew[slot] || (boundary_inside_next[slot] &&
+    assign slew_window[slot] = start_slew[slot] || (boundary_inside_next[slot] && !boundary_last &&
         mid_update[slot] && update.slew_valid && !update.stop);
+    assign mid_applied[slot] = mid_update[slot] && (update.stop || !boundary_last);
 
     kg_corr_prep prep (
         .clk                   (clk),
@@ -241,12 +274,15 @@ module kg_corr_jobs
   end
 
   // Job constants, settled once the preparation is done and saved while the
-  // job runs, so the sequencer starts its decisions from registers. The TIC
-  // test and the sample indices are formed one cycle later from the saved
-  // constants, which the replica fill that follows the preparation hides.
+  // job runs, so the sequencer starts its decisions from registers. Those
+  // of the boundary settle a cycle after the done flag, when the replica
+  // load that follows it takes the slewed window flag. The TIC test and the
+  // sample indices are formed one cycle later from the saved constants,
+  // which the replica fill hides.
 
   always_ff @(posedge clk) begin
     boundary_inside <= boundary_inside_next;
+    boundary_at_end <= boundary_at_end_next;
     stop_inside     <= stop_inside_next;
     job_first       <= job_first_next;
     job_end         <= job_end_next;
@@ -255,22 +291,23 @@ module kg_corr_jobs
     start_update_q  <= start_update;
     start_stop_q    <= start_stop;
     start_slew_q    <= start_slew;
-    mid_update_q    <= mid_update;
+    mid_update_q    <= mid_applied;
     slew_window_q   <= slew_window;
   end
 
   // Sample indices are formed without a carry into the block index. A job
-  // that runs to the block end takes the next block index, and an epoch
-  // that ended with the block before is dumped at offset 0 with the
-  // previous block index.
+  // that runs to the block end, or an epoch that ends with the block, takes
+  // the next block index.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      job_last_sample[slot] <= (job_boundary[slot] == '0) ?
-          {slot_previous_block_q[slot][39-BLOCK_SHIFT:0], {BLOCK_SHIFT{1'b1}}} :
-          {slot_block_q[slot][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[slot] - 1'b1)};
+      job_last_sample[slot] <= {
+        slot_block_q[slot][39-BLOCK_SHIFT:0], BLOCK_SHIFT'(job_boundary[slot] - 1'b1)
+      };
       job_end_sample[slot] <= (job_end[slot] == BLOCK_END) ? {slot_next_block_q[slot], BLOCK_SHIFT'(0)} :
           {slot_block_q[slot], BLOCK_SHIFT'(job_end[slot])};
-      job_boundary_sample[slot] <= {slot_block_q[slot], BLOCK_SHIFT'(job_boundary[slot])};
+      job_boundary_sample[slot] <= (job_boundary[slot] == BLOCK_END) ?
+          {slot_next_block_q[slot], BLOCK_SHIFT'(0)} :
+          {slot_block_q[slot], BLOCK_SHIFT'(job_boundary[slot])};
       tic_inside[slot] <= slot_tic_valid_q[slot] &&
           (slot_tic_sample_q[slot][INDEX_W-1:BLOCK_SHIFT] == slot_block_q[slot]) &&
           (job_tic[slot] >= job_first[slot]) && (job_tic[slot] < job_end[slot]);

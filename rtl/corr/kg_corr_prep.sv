@@ -164,7 +164,6 @@ module kg_corr_prep
   logic            [REMAINDER_W-REM_LOW_W:0] high_difference;
   logic            [REMAINDER_W-REM_LOW_W:0] high_difference_q;
   logic            [REMAINDER_W-REM_LOW_W:0] high_borrowed_q;
-  logic                                      ended_q;
 
   // Both upper differences are formed with the lower one, and its borrow
   // picks one in the next cycle
@@ -185,7 +184,7 @@ module kg_corr_prep
         DIST_SUBTRACT: begin
           // The distance less one is the whole part of the remainder. Past
           // 2,048 chips no end can fall within 2,048 samples.
-          if ((product_q - addend_q) > DISTANCE_W'(2048) || (product_q == addend_q)) begin
+          if ((product_q - addend_q) > DISTANCE_W'(2048)) begin
             distance_state_q <= DIST_DONE;
           end else begin
             distance_state_q <= DIST_LOW;
@@ -254,17 +253,12 @@ module kg_corr_prep
       product_carry_q <= 1'b0;
       product_step_q  <= '0;
       addend_q        <= DISTANCE_W'(start_chip) + DISTANCE_W'(start_fraction[CHIP_FRAC_W]);
-      ended_q         <= (start_period == end_period);
     end
   end
 
-  // The sample count to the boundary is the quotient plus one. A position
-  // saved with the period count at its end is the first sample of the next
-  // epoch, left by a job whose epoch ended on its last sample.
+  // The sample count to the boundary is the quotient plus one
   always_comb begin
-    if (ended_q) begin
-      boundary_samples = '0;
-    end else if (quotient_q == NO_BOUNDARY) begin
+    if (quotient_q == NO_BOUNDARY) begin
       boundary_samples = NO_BOUNDARY;
     end else begin
       boundary_samples = quotient_q + 1'b1;

@@ -20,6 +20,7 @@ module kg_corr_seq
     input chan_update_t [SLOTS-1:0]                                       slot_update_q,
     input logic         [SLOTS-1:0]                                       slot_start_q,
     input logic         [SLOTS-1:0]                                       boundary_inside,
+    input logic         [SLOTS-1:0]                                       boundary_at_end,
     input logic         [SLOTS-1:0]                                       stop_inside,
     input logic         [SLOTS-1:0]                                       tic_inside,
     input logic         [SLOTS-1:0][BLOCK_OFFSET_W-1:0]                   job_first,
@@ -142,9 +143,9 @@ module kg_corr_seq
   assign at_end = (position_q == job_end[run_slot_q]);
 
   // An epoch end is applied by the lane pass that starts at the boundary.
-  // It takes a pass of its own before a stop or a TIC on the boundary
-  // sample (the latch sees the new epoch).
-  assign boundary_alone = at_boundary && (stop_inside[run_slot_q] || at_tic);
+  // It takes a pass of its own at the job end, a stop included, and before
+  // a TIC on the boundary sample (the latch sees the new epoch).
+  assign boundary_alone = at_boundary && (boundary_at_end[run_slot_q] || at_tic);
 
   // A slewed pass over a whole group of eight could move the code five
   // chips with the slew fraction, one more than the window shifts. It stops
@@ -227,7 +228,7 @@ module kg_corr_seq
   assign last_sample = job_last_sample[run_slot_q];
   assign end_sample = job_end_sample[run_slot_q];
   assign boundary_sample = job_boundary_sample[run_slot_q];
-  assign boundary_lost = slot_bad[run_slot_q] && (job_boundary[run_slot_q] != '0) &&
+  assign boundary_lost = slot_bad[run_slot_q] &&
       (slot_bad_word[run_slot_q] <= 7'((job_boundary[run_slot_q] - 1'b1) >> LANE_BITS));
   assign dump_allowed = !boundary_lost;
 

@@ -170,8 +170,8 @@ module kg_sched
   assign start_handshake = stage.start_valid && stage.start_ready;
 
   // Resume points of blocks cut by a restart
-  logic [NUM_CHANNELS-1:0]                  resume_cut;
-  logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset;
+  logic [NUM_CHANNELS-1:0]                resume_cut;
+  logic [NUM_CHANNELS-1:0][BLOCK_SHIFT:0] resume_offset;
 
   kg_sched_contexts #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -365,6 +365,7 @@ module kg_sched
   logic                           wb_boundary;
   logic                           wb_stopped;
   logic                           wb_overrun;
+  logic                           wb_reread;
   loop_mode_e                     wb_mode_after;
   logic                           wb_epoch_began;
   logic           [          1:0] wb_rate_command;
@@ -392,6 +393,7 @@ module kg_sched
       .boundary           (wb_boundary),
       .stopped            (wb_stopped),
       .overrun            (wb_overrun),
+      .reread             (wb_reread),
       .mode_after         (wb_mode_after),
       .epoch_began        (wb_epoch_began),
       .rate_command       (wb_rate_command),
@@ -492,6 +494,7 @@ module kg_sched
       .wb_index            (wb_index),
       .wb_overrun          (wb_overrun),
       .wb_stopped          (wb_stopped),
+      .wb_reread           (wb_reread),
       .wb_mode_after       (wb_mode_after),
       .request_push        (request_push),
       .request_index       (CH_W'(request_push_channel)),

@@ -55,8 +55,8 @@ module kg_sched_contexts
     input logic  [NUM_CHANNELS-1:0] request_outstanding,
 
     // Resume points of blocks cut by a restart
-    input logic [NUM_CHANNELS-1:0]                  resume_cut,
-    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+    input logic [NUM_CHANNELS-1:0]                resume_cut,
+    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT:0] resume_offset,
 
     // Sequencer state writes and stage requests
     output logic                           control_state_write,

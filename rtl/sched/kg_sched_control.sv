@@ -29,8 +29,8 @@ module kg_sched_control
     input logic  [NUM_CHANNELS-1:0] request_outstanding,
 
     // Resume points of blocks cut by a restart
-    input logic [NUM_CHANNELS-1:0]                  resume_cut,
-    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+    input logic [NUM_CHANNELS-1:0]                resume_cut,
+    input logic [NUM_CHANNELS-1:0][BLOCK_SHIFT:0] resume_offset,
 
     // Context read
     output logic                       read_valid,
@@ -178,7 +178,7 @@ module kg_sched_control
   /* verilator lint_on UNUSEDSIGNAL */
   halt_e                                               halt_q;
   logic                                                cut_q;
-  logic       [  BLOCK_SHIFT-1:0]                      cut_offset_q;
+  logic       [    BLOCK_SHIFT:0]                      cut_offset_q;
   logic                                                slew_loop_q;
   logic       [       BAND_W-1:0]                      band_q;
   logic       [             31:0]                      slew_value_q;
@@ -473,11 +473,17 @@ module kg_sched_control
     end
 
     // A block cut by a restart after one of its dumps was taken resumes at
-    // the first sample of the next epoch. This is applied a cycle after
-    // the context read, to keep the increment off the RAM output.
+    // the first sample of the next epoch, which is the first sample of the
+    // next block when the epoch ended with the block. This is applied a
+    // cycle after the context read, to keep the increments off the RAM
+    // output.
     if (state_q == ST_STOP_RESUME && cut_q) begin
-      epoch_q                   <= epoch_q + 1'b1;
-      sample_q[BLOCK_SHIFT-1:0] <= cut_offset_q;
+      epoch_q <= epoch_q + 1'b1;
+      if (cut_offset_q[BLOCK_SHIFT]) begin
+        sample_q <= {sample_q[INDEX_W-1:BLOCK_SHIFT] + 1'b1, BLOCK_SHIFT'(0)};
+      end else begin
+        sample_q[BLOCK_SHIFT-1:0] <= cut_offset_q[BLOCK_SHIFT-1:0];
+      end
     end
   end
 

@@ -34,6 +34,7 @@ module kg_sched_flags
     input logic       [$clog2(NUM_CHANNELS)-1:0] wb_index,
     input logic                                  wb_overrun,
     input logic                                  wb_stopped,
+    input logic                                  wb_reread,
     input loop_mode_e                            wb_mode_after,
 
     // Stage requests, answers and loop stages
@@ -267,6 +268,21 @@ module kg_sched_flags
       .clear_q(field_clear)
   );
 
+  // A job that leaves its channel inside the block it read is followed by
+  // another job on that block, so the lag given at its dispatch grows by one
+  logic [LAG_W-1:0] reread_lag;
+
+  always_comb begin
+    logic [LAG_W-1:0] lag_now;
+    lag_now = lag[wb_index];
+    if (band_first_any[band_q[wb_index]]) begin
+      lag_now = '0;
+    end else if (complete_any[band_q[wb_index]] && lag_now != LAG_MAX) begin
+      lag_now = lag_now + 1'b1;
+    end
+    reread_lag = (lag_now == LAG_MAX) ? LAG_MAX : lag_now + 1'b1;
+  end
+
   // The updates run in reset too, and the reset below overrides them, so
   // that the reset is not an enable of the update logic
   always_ff @(posedge clk) begin
@@ -298,6 +314,9 @@ module kg_sched_flags
     // Write-back
     if (wb_commit) begin
       held_q[wb_index] <= 1'b0;
+      if (wb_reread) begin
+        lag_q[wb_index] <= reread_lag;
+      end
       if (wb_overrun) begin
         halting_q[wb_index]   <= 1'b1;
         halt_kind_q[wb_index] <= HALT_OVERRUN;

@@ -42,9 +42,9 @@ module kg_sched_record_path
     input logic                 stopped,
 
     // Resume points of blocks cut by a restart
-    input  logic [$clog2(NUM_CHANNELS)-1:0]                  stopped_index,
-    output logic [        NUM_CHANNELS-1:0]                  resume_cut,
-    output logic [        NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] resume_offset,
+    input  logic [$clog2(NUM_CHANNELS)-1:0]                stopped_index,
+    output logic [        NUM_CHANNELS-1:0]                resume_cut,
+    output logic [        NUM_CHANNELS-1:0][BLOCK_SHIFT:0] resume_offset,
 
     input  logic [$clog2(NUM_CHANNELS)-1:0] c_index,
     output logic [           TIC_SLOTS-1:0] c_pending,

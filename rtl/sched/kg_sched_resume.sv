@@ -21,8 +21,8 @@ module kg_sched_resume
     input logic                            stopped,
     input logic [$clog2(NUM_CHANNELS)-1:0] stopped_index,
 
-    output logic [NUM_CHANNELS-1:0]                  cut_q,
-    output logic [NUM_CHANNELS-1:0][BLOCK_SHIFT-1:0] offset_q
+    output logic [NUM_CHANNELS-1:0]                cut_q,
+    output logic [NUM_CHANNELS-1:0][BLOCK_SHIFT:0] offset_q
 );
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
@@ -32,16 +32,18 @@ module kg_sched_resume
   // ==========================================================================
 
   // A dump that has been handed on is written even when a restart drops the
-  // write-back of its block. The first sample of the next epoch lies in that
-  // block, and its offset is kept until the write-back commits or the
-  // channel stops, so that a stop record can name the epoch after the dump.
-  logic         [NUM_ENGINES-1:0]                  taken_q;
-  logic         [NUM_ENGINES-1:0][       CH_W-1:0] taken_channel_q;
-  logic         [NUM_ENGINES-1:0][BLOCK_SHIFT-1:0] taken_offset_q;
+  // write-back of its block. The first sample of the next epoch follows the
+  // dump's last sample in that block, or is the first sample of the next
+  // block (offset 1,024). Its offset is kept until the write-back commits or
+  // the channel stops, so that a stop record can name the epoch after the
+  // dump.
+  logic         [NUM_ENGINES-1:0]                taken_q;
+  logic         [NUM_ENGINES-1:0][     CH_W-1:0] taken_channel_q;
+  logic         [NUM_ENGINES-1:0][BLOCK_SHIFT:0] taken_offset_q;
 
   // Only the channel and the last sample are read
   /* verilator lint_off UNUSEDSIGNAL */
-  dump_record_t [NUM_ENGINES-1:0]                  record;
+  dump_record_t [NUM_ENGINES-1:0]                record;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign record = dump_data;
@@ -49,7 +51,7 @@ module kg_sched_resume
   always_ff @(posedge clk) begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       taken_channel_q[engine] <= CH_W'(record[engine].header.channel);
-      taken_offset_q[engine]  <= record[engine].last_sample[BLOCK_SHIFT-1:0] + 1'b1;
+      taken_offset_q[engine]  <= {1'b0, record[engine].last_sample[BLOCK_SHIFT-1:0]} + 1'b1;
     end
   end
 

@@ -29,6 +29,7 @@ module kg_sched_writeback
     output logic                           boundary,
     output logic                           stopped,
     output logic                           overrun,
+    output logic                           reread,
     output loop_mode_e                     mode_after,
     output logic                           epoch_began,
     output logic           [          1:0] rate_command,
@@ -129,6 +130,16 @@ module kg_sched_writeback
   assign taken = take != '0;
   assign state = writeback_state[engine];
 
+  // A running channel left inside the block it read
+  logic [NUM_ENGINES-1:0] engine_reread;
+
+  always_comb begin
+    for (int index = 0; index < NUM_ENGINES; index++) begin
+      engine_reread[index] = !writeback_stopped[index] && !writeback_overrun[index] &&
+          (writeback_state[index].next_sample[BLOCK_SHIFT-1:0] != '0);
+    end
+  end
+
   // Mode after the write-back of each engine
   loop_mode_e [NUM_ENGINES-1:0] engine_mode_after;
 
@@ -147,7 +158,9 @@ module kg_sched_writeback
 
   // An empty stage is not used by the engine, so when its epoch has begun
   // the stage is asked for the epoch after it. This also covers the start
-  // epoch. The request of every engine is formed ahead of the grant.
+  // epoch. An epoch that began with the block has no sample correlated, and
+  // its stage stays for the next job, which applies it at its first sample.
+  // The request of every engine is formed ahead of the grant.
   logic           [NUM_ENGINES-1:0]              engine_request;
   stage_request_e [NUM_ENGINES-1:0]              engine_request_kind;
   logic           [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_request_epoch;
@@ -160,7 +173,8 @@ module kg_sched_writeback
       if (!writeback_overrun[index] && !writeback_stopped[index]) begin
         if (writeback_update_used[index]) begin
           engine_request[index] = 1'b1;
-        end else if (writeback_state[index].epoch == engine_epoch[index]) begin
+        end else if ((writeback_state[index].epoch == engine_epoch[index]) &&
+                     (writeback_state[index].sample_count != '0)) begin
           engine_request[index]       = 1'b1;
           engine_request_kind[index]  = STAGE_NEXT;
           engine_request_epoch[index] = engine_next_epoch[index];
@@ -181,6 +195,7 @@ module kg_sched_writeback
   logic                           boundary_q;
   logic                           stopped_q;
   logic                           overrun_q;
+  logic                           reread_q;
   loop_mode_e                     mode_after_q;
   logic                           epoch_began_q;
   logic           [          1:0] rate_command_q;
@@ -195,6 +210,7 @@ module kg_sched_writeback
         boundary_q      <= writeback_boundary[index];
         stopped_q       <= writeback_stopped[index];
         overrun_q       <= writeback_overrun[index];
+        reread_q        <= engine_reread[index];
         mode_after_q    <= engine_mode_after[index];
         epoch_began_q   <= writeback_boundary[index] || writeback_update_used[index];
         rate_command_q  <= writeback_update_used[index] ? engine_rate_command[index] : 2'b00;
@@ -209,6 +225,7 @@ module kg_sched_writeback
   assign boundary      = boundary_q;
   assign stopped       = stopped_q;
   assign overrun       = overrun_q;
+  assign reread        = reread_q;
   assign mode_after    = mode_after_q;
   assign epoch_began   = epoch_began_q;
   assign rate_command  = rate_command_q;

@@ -60,7 +60,6 @@ typedef struct {
   uint32_t record[RECORDS][RECORD_WORDS];
   int records;
   int boundary_seen, update_used, tic_latched;
-  int boundary_pending; /* the epoch ended on the last sample of a block */
   int64_t slew_sample;  /* first sample after the last slew */
   int slew_quotient;    /* primary wraps of the last slew */
   int slew_secondary;   /* pilot secondary index before it */
@@ -198,7 +197,6 @@ void cref_start(int ch, long long n0, int e0, int period, int chip, int secondar
       c->period_end = 2 * c->periods;
   }
   c->flags = 1 << FLAG_FIRST;
-  c->boundary_pending = 0;
   c->commands = 0;
   c->records = 0;
   c->tic_valid = 0;
@@ -388,8 +386,10 @@ static void write_tic(channel_t *c, int ch) {
   c->tic_latched = 1;
 }
 
-/* Dump of the epoch that ended at sample `last`, then its successor's commands */
-static void epoch_boundary(channel_t *c, int ch, int64_t last) {
+/* Dump of the epoch that ended at sample `last`, then its successor's
+   commands. At the end of a block only a stop applies here, and the other
+   commands wait for the first sample of the next run. */
+static void epoch_boundary(channel_t *c, int ch, int64_t last, int block_end) {
   merged_t m = merge(c, c->epoch + 1);
   write_dump(c, ch, last, m.stop);
   c->boundary_seen = 1;
@@ -402,14 +402,26 @@ static void epoch_boundary(channel_t *c, int ch, int64_t last) {
   if (m.stop) {
     c->stopped = 1;
     c->update_used = 1;
-  } else {
+  } else if (!block_end) {
     apply(c, &m, 0);
   }
 }
 
-/* Process samples up to (not including) end; returns the records waiting */
+/* Whether sample n, about to be correlated, is the last of its epoch */
+static int ends_epoch(const channel_t *c) {
+  uint64_t sum = (uint64_t)c->fraction + c->code_rate;
+  return (sum >> 32) && (c->chip + 1 == c->length) && (c->period + 1 == c->period_end);
+}
+
+/* Process samples up to (not including) end; returns the records waiting.
+   A run that begins its epoch (at the start sample, or with no sample of
+   the epoch yet) applies that epoch's commands first, and leaves out the
+   last sample of its block when the epoch ends on it, so that the next run
+   ends that epoch with the commands of its successor. */
 int cref_run(int ch, long long end) {
   channel_t *c = &channels[ch];
+  int64_t first = c->next;
+  int fresh = c->next == c->start || c->count == 0;
   c->boundary_seen = 0;
   c->update_used = 0;
   c->tic_latched = 0;
@@ -418,23 +430,17 @@ int cref_run(int ch, long long end) {
     int sample, si, sq, k, cosine, sine, wiped_i, wiped_q;
     uint64_t sum;
 
-    /* An epoch that ended with a block is dumped, and its successor's
-       commands applied, at the first sample of the next block. */
-    if (c->boundary_pending) {
-      c->boundary_pending = 0;
-      epoch_boundary(c, ch, n - 1);
-      if (c->stopped) break;
-    }
-
-    if (n == c->start) {
+    if (fresh && n == first) {
       merged_t m = merge(c, c->epoch);
       if (m.stop) {
         c->stopped = 1;
         c->update_used = 1;
         break;
       }
-      apply(c, &m, 1);
+      apply(c, &m, n == c->start);
     }
+
+    if (fresh && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
 
     if (c->tic_valid && c->tic == n) {
       write_tic(c, ch);
@@ -462,12 +468,7 @@ int cref_run(int ch, long long end) {
     c->next = n + 1;
     if (sum >> 32) {
       advance_chip(c);
-      if (c->period == c->period_end) {
-        if (c->next % BLOCK_SAMPLES == 0)
-          c->boundary_pending = 1;
-        else
-          epoch_boundary(c, ch, n);
-      }
+      if (c->period == c->period_end) epoch_boundary(c, ch, n, c->next % BLOCK_SAMPLES == 0);
     }
   }
   return c->records;

@@ -169,6 +169,11 @@ module tb_corr;
   bit tic_edges = 1'b0;
   int tic_edge_count = 0;
 
+  // Half of the block-end starts without a start fraction, so that the
+  // start epoch is one block long and ends on the last sample of the START
+  // job's block
+  bit whole_start = 1'b0;
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= 200) $error("%0d: %s", cycle, message);
@@ -304,6 +309,9 @@ module tb_corr;
   int          slews_lengthened = 0;
   int          slews_min_epoch = 0;
   int          rate_boundaries = 0;
+  int          block_end_epochs = 0;
+  int          block_end_stops = 0;
+  int          held_starts = 0;
   int          start_slews = 0;
   int          stop_slews = 0;
   int          tic_slews = 0;
@@ -488,6 +496,7 @@ module tb_corr;
       chip      = 0;
       code_rate = max_rate;
       fraction  = $urandom_range(0, 32'h7FFF_FFFF);
+      if (whole_start && $urandom_range(0, 1) == 0) fraction = 0;
     end
     if (slew_case == "start" && $urandom_range(0, 2) == 0) fraction = 0;
     for (int tap = 0; tap < 4; tap++) taps[tap] = random_range(-2048, 2048);
@@ -662,10 +671,11 @@ module tb_corr;
             int update_valid, update_epoch, flags;
             longint block;
 
-            block = next_block[ch];
             cref_state(ch, state_words);
             state        = to_state(state_words);
-            update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
+            block        = longint'(state.next_sample) / BLOCK_SAMPLES;
+            update_epoch = (first_job[ch] || state.sample_count == 0) ? int'(state.epoch) :
+                int'(state.epoch) + 1;
             update_valid = cref_update(ch, update_epoch, update_words);
 
             // TIC on the slew sample or next to it
@@ -742,6 +752,18 @@ module tb_corr;
               stop_slews++;
             if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
               rate_boundaries++;
+
+            // Epoch ends on the last sample of the block, and jobs that begin
+            // their epoch and leave that sample to the next job
+            if (flags[0] && (expected_state[ch][0] % BLOCK_SAMPLES == 0) && (expected_state[ch][33] == 0))
+            begin
+              block_end_epochs++;
+              if (flags[2]) block_end_stops++;
+            end
+            if ((first_job[ch] || state.sample_count == 0) && !flags[2] &&
+                (expected_state[ch][0] % BLOCK_SAMPLES != 0))
+              held_starts++;
+
             offered_end <= flags[0] != 0;
             offered_slew  <= flags[0] != 0 && !first_job[ch] && update_valid != 0 &&
                 update_words[7] != 0 && update_words[9] == 0;
@@ -759,7 +781,6 @@ module tb_corr;
             end
             first_job[ch]  = 1'b0;
             held[ch]       = 1'b1;
-            next_block[ch] = block + 1;
             if (flags[2] || block >= last_block[ch] || overrun_job[ch]) finished[ch] = 1'b1;
             jobs_sent++;
             pick = (ch + 1) % channel_count;
@@ -1085,6 +1106,7 @@ module tb_corr;
     codemem_loads = $test$plusargs("codemem_loads");
     split_memory = $test$plusargs("split_memory");
     tic_edges = $test$plusargs("tic_edges");
+    whole_start = $test$plusargs("whole_start");
     void'($value$plusargs("slew_case=%s", slew_case));
     void'($urandom(seed));
     cref_seed(seed);
@@ -1189,6 +1211,12 @@ module tb_corr;
     if (slew_case == "stop" && stop_slews == 0) fail("no stop on a slewed epoch");
     if (slew_case == "tic" && tic_slews == 0) fail("no TIC at a slew");
     if (slew_case == "block_end" && slews == 0) fail("no slew at a block end");
+    $display(
+        "tb_corr: %0d epoch ends on a block's last sample (%0d with a stop), %0d jobs held back one sample",
+        block_end_epochs, block_end_stops, held_starts);
+    if (mode == "block_end" && block_end_epochs == 0)
+      fail("no epoch end on a block's last sample in its own job");
+    if (whole_start && held_starts == 0) fail("no job held back one sample");
     $display("tb_corr: epoch ends per lane %p, starts per lane %p, TIC per lane %p",
              boundary_lanes, start_lanes, tic_lanes);
     if (last_group_slot >= 0)

@@ -422,6 +422,8 @@ module tb_sched #(
   int                                            ready_align = 0;
   int                                            delay_max = 6;
   int                                            boundary_percent = 30;
+  // Every epoch the engine model ends falls on the last sample of its block
+  bit                                            block_end = 1'b0;
   int                                            overrun_percent = 0;
   int                                            command_percent = 40;
   int                                            slew_percent = 20;
@@ -1355,7 +1357,13 @@ module tb_sched #(
         update_used        = 1'b0;
         stopped            = 1'b0;
         overrun            = ($urandom_range(0, 999) < overrun_percent);
-        if (dispatch_start_block(state)) begin
+        if (next.sample_count == 0) next.sample_count = 1;
+
+        // A job that begins its epoch (a START, or an epoch that began with
+        // the block before) applies that epoch's stage at its first sample.
+        // An epoch that ends with the block applies only a stop of the next
+        // one, and the next job begins that epoch.
+        if (dispatch_start_block(state) || state.sample_count == 0) begin
           update_used = update.valid && (update.epoch == state.epoch);
         end else begin
           boundary    = ($urandom_range(0, 99) < boundary_percent);
@@ -1364,7 +1372,12 @@ module tb_sched #(
         boundary_sample = 64'(block) << BLOCK_SHIFT;
         if (boundary) begin
           next.epoch      = state.epoch + 1;
-          boundary_sample = boundary_sample + 64'($urandom_range(0, 1023));
+          boundary_sample = boundary_sample + 64'($urandom_range(1, 1024));
+          if (block_end) boundary_sample = (64'(block) + 1) << BLOCK_SHIFT;
+          if (boundary_sample == (64'(block) + 1) << BLOCK_SHIFT) begin
+            next.sample_count = 0;
+            update_used = update_used && update.stop;
+          end
         end
         if (update_used && update.stop) begin
           stopped = 1'b1;
@@ -1455,8 +1468,9 @@ module tb_sched #(
           expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
         end else if (update_used) begin
           expected_requests[channel].push_back('{STAGE_APPLIED, update.epoch});
-        end else if (next.epoch == update.epoch) begin
-          // An empty stage whose epoch has begun is asked for the next one
+        end else if (next.epoch == update.epoch && next.sample_count != 0) begin
+          // An empty stage whose epoch has begun with a sample is asked for
+          // the next one
           expected_requests[channel].push_back('{STAGE_NEXT, update.epoch + 1});
         end
       end
@@ -2497,6 +2511,7 @@ module tb_sched #(
     engine_clear = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("JOBS=%d", engine_jobs)) engine_jobs = 1;
+    block_end = $test$plusargs("block_end");
     reset_all();
 
     if (test_name == "all" || test_name == "window") test_window();
