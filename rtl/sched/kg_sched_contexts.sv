@@ -194,6 +194,7 @@ module kg_sched_contexts
       .read_epoch          (state_rdata.epoch),
       .read_started        (state_rdata.started),
       .read_next_sample    (state_rdata.next_sample),
+      .read_sample_count   (state_rdata.sample_count),
       .read_command_slew   (command_rdata.slew_value),
       .read_loop_slew      (loop_rdata.slew_value),
       .state_write_valid   (control_state_write),

@@ -43,6 +43,7 @@ module kg_sched_control
     input  logic       [  EPOCH_W-1:0] read_epoch,
     input  logic                       read_started,
     input  logic       [  INDEX_W-1:0] read_next_sample,
+    input  logic       [SAMPLE_COUNT_W-1:0] read_sample_count,
     input  logic       [         31:0] read_command_slew,
     input  logic       [         31:0] read_loop_slew,
 
@@ -179,6 +180,7 @@ module kg_sched_control
   halt_e                                               halt_q;
   logic                                                cut_q;
   logic       [    BLOCK_SHIFT:0]                      cut_offset_q;
+  logic       [    BLOCK_SHIFT:0]                      held_count_q;
   logic                                                slew_loop_q;
   logic       [       BAND_W-1:0]                      band_q;
   logic       [             31:0]                      slew_value_q;
@@ -470,6 +472,8 @@ module kg_sched_control
       sample_q     <= read_next_sample;
       cut_q        <= resume_cut[CH_W'(channel_q)];
       cut_offset_q <= resume_offset[CH_W'(channel_q)];
+      held_count_q <= (read_sample_count[SAMPLE_COUNT_W-1:BLOCK_SHIFT] != '0) ?
+          (BLOCK_SHIFT + 1)'(BLOCK_SAMPLES) : {1'b0, read_sample_count[BLOCK_SHIFT-1:0]};
     end
 
     // A block cut by a restart after one of its dumps was taken resumes at
@@ -483,6 +487,18 @@ module kg_sched_control
         sample_q <= {sample_q[INDEX_W-1:BLOCK_SHIFT] + 1'b1, BLOCK_SHIFT'(0)};
       end else begin
         sample_q[BLOCK_SHIFT-1:0] <= cut_offset_q[BLOCK_SHIFT-1:0];
+      end
+    end
+
+    // A channel left inside a block with samples of its epoch correlated in
+    // that block (the sample held back at an epoch end) resumes at the first
+    // sample of that epoch, or at the block start if the epoch began earlier.
+    // Those samples are discarded with the epoch in progress.
+    if (state_q == ST_STOP_RESUME && !cut_q && (sample_q[BLOCK_SHIFT-1:0] != '0)) begin
+      if ({1'b0, sample_q[BLOCK_SHIFT-1:0]} > held_count_q) begin
+        sample_q[BLOCK_SHIFT-1:0] <= sample_q[BLOCK_SHIFT-1:0] - held_count_q[BLOCK_SHIFT-1:0];
+      end else begin
+        sample_q[BLOCK_SHIFT-1:0] <= '0;
       end
     end
   end

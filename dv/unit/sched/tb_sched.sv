@@ -1621,6 +1621,18 @@ module tb_sched #(
       logic [63:0] expected_sample;
       expected_epoch  = shadow[channel].epoch;
       expected_sample = shadow[channel].next_sample;
+
+      // A channel left inside a block names the first sample of its epoch in
+      // progress, or the block start if that epoch began before the block
+      if (reason != 8'd1 && expected_sample[BLOCK_SHIFT-1:0] != '0) begin
+        logic [63:0] block_start;
+        block_start = {expected_sample[63:BLOCK_SHIFT], BLOCK_SHIFT'(0)};
+        if (64'(shadow[channel].sample_count) >= expected_sample - block_start) begin
+          expected_sample = block_start;
+        end else begin
+          expected_sample = expected_sample - 64'(shadow[channel].sample_count);
+        end
+      end
       if (resume_valid[channel]) begin
         expected_epoch  = resume_epoch[channel];
         expected_sample = resume_sample[channel];
