@@ -221,9 +221,10 @@ module kg_corr_seq
   logic [       39:0] last_sample;
   logic [INDEX_W-1:0] end_sample;
   logic [INDEX_W-1:0] boundary_sample;
-  logic [INDEX_W-1:0] resume_sample;
-  logic [EPOCH_W-1:0] resume_epoch;
-  logic               boundary_lost;
+  logic [       INDEX_W-1:0] resume_sample;
+  logic [       EPOCH_W-1:0] resume_epoch;
+  logic [SAMPLE_COUNT_W-1:0] resume_count;
+  logic                      boundary_lost;
 
   assign last_sample = job_last_sample[run_slot_q];
   assign end_sample = job_end_sample[run_slot_q];
@@ -235,16 +236,21 @@ module kg_corr_seq
   // After a failed slot check the job hands back the position after the last
   // epoch it finished, so that the stop record names the epoch in progress.
   // The words of an epoch are checked before the boundary pass, and every
-  // word of the job before its end pass.
+  // word of the job before its end pass. The sample count handed back is the
+  // one at that position, because the stop path subtracts it from a mid-block
+  // position to find the first sample of the epoch.
   always_comb begin
     resume_sample = end_sample;
     resume_epoch  = epoch_q;
+    resume_count  = count_q + SAMPLE_COUNT_W'(count_pending_q);
     if (slot_bad[run_slot_q]) begin
       if (boundary_kept_q) begin
         resume_sample = boundary_sample;
+        resume_count  = '0;
       end else begin
         resume_sample = run_context.next_sample;
         resume_epoch  = run_context.epoch;
+        resume_count  = run_context.sample_count;
       end
     end
   end
@@ -436,7 +442,7 @@ module kg_corr_seq
       result_q[run_slot_q].carrier_rate <= rate_new_q ? new_carrier_rate[run_slot_q] :
           run_context.carrier_rate;
       result_q[run_slot_q].tap_offsets <= rate_new_q ? new_taps[run_slot_q] : run_context.tap_offsets;
-      result_q[run_slot_q].sample_count <= count_q + SAMPLE_COUNT_W'(count_pending_q);
+      result_q[run_slot_q].sample_count <= resume_count;
       result_q[run_slot_q].flags <= flags_q;
       result_used_q[run_slot_q] <= update_used_q || start_update_q[run_slot_q];
       result_stopped_q[run_slot_q] <= start_stop_q[run_slot_q] || stop_inside[run_slot_q];

@@ -325,6 +325,13 @@ module tb_corr;
   int          dropped_jobs = 0;
   int          overrun_channel = -1;
 
+  // Resume point expected from the write-back of the overrun job
+  chan_state_t overrun_context;
+  bit          overrun_dumped = 1'b0;
+  longint      overrun_dump_last;
+  int unsigned overrun_dump_epoch;
+  int          overrun_kept_dumps = 0;
+
   // Slew of the job in hand, sampled when its write-back arrives
   bit          slew_seen               [      CHANNELS];
   bit          slew_backward           [      CHANNELS];
@@ -698,6 +705,8 @@ module tb_corr;
             ring_write_to(cfg[ch].band, block);
             if (ch == overrun_channel && block == overrun_block) begin
               overrun_job[ch] = 1'b1;
+              overrun_context = state;
+              overrun_dumped  = 1'b0;
               if (mode == "overwrite") begin
                 // Block k is the oldest intact block (B - 6), and the writer
                 // reaches its slot with block k + 8 while the engine reads it
@@ -825,6 +834,11 @@ module tb_corr;
         // An epoch that ended before the overwrite of its block can still be
         // dumped, and then only with the samples read before it
         for (int word = 0; word < RECORD_WORDS; word++) expected[32*word+:32] = words[word];
+        if (overrun_job[ch] && dumps.data[3:0] == REC_DUMP) begin
+          overrun_dumped     = 1'b1;
+          overrun_dump_epoch = dumps.data[63:32];
+          overrun_dump_last  = longint'(dumps.data[127:88]);
+        end
         if (dumps.data !== expected && overrun_job[ch]) begin
           fail($sformatf("record of channel %0d from overwritten samples of its block", ch));
         end else if (dumps.data !== expected) begin
@@ -863,6 +877,19 @@ module tb_corr;
       end else if (overrun_job[ch]) begin
         check_field(ch, "overrun", writeback.overrun, 1);
         overrun_writebacks++;
+
+        // Position after the last dumped epoch, with the samples of the
+        // epoch in progress correlated before it
+        if (overrun_dumped) begin
+          overrun_kept_dumps++;
+          check_field(ch, "overrun next_sample", got.next_sample, overrun_dump_last + 1);
+          check_field(ch, "overrun epoch", got.epoch, overrun_dump_epoch + 1);
+          check_field(ch, "overrun sample_count", got.sample_count, 0);
+        end else begin
+          check_field(ch, "overrun next_sample", got.next_sample, overrun_context.next_sample);
+          check_field(ch, "overrun epoch", got.epoch, overrun_context.epoch);
+          check_field(ch, "overrun sample_count", got.sample_count, overrun_context.sample_count);
+        end
         held[ch] = 1'b0;
         jobs_done++;
         // The block was overwritten, so its expected records are void
@@ -1194,8 +1221,8 @@ module tb_corr;
         "tb_corr: slew case '%s': %0d start slews, %0d slews with a stop, %0d TICs at a slew (%0d on the slew sample, %0d of them on lane 0)",
         slew_case, start_slews, stop_slews, tic_slews, tic_on_slew, tic_on_slew_lane0);
     if (overrun_channel >= 0) begin
-      $display("tb_corr: overrun block %0d, %0d overrun write-backs", overrun_block,
-               overrun_writebacks);
+      $display("tb_corr: overrun block %0d, %0d overrun write-backs, %0d after a dump",
+               overrun_block, overrun_writebacks, overrun_kept_dumps);
       if (mode == "overwrite") begin
         $display("tb_corr: %0d overwrites after %0d words of the block", overwrites,
                  overwrite_word);
