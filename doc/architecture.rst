@@ -366,7 +366,11 @@ channel's dumps cannot overtake each other when it moves between engines.
 
 A channel whose next block is older than ``B_b - 6`` at dispatch has lost
 samples. It is stopped with the reason OVERRUN, and the same happens when the
-engine's end-of-block tag check fails.
+engine's end-of-block tag check fails. The write-back of a job that fails the
+check holds the first sample after its last dump with a sample count of zero,
+or its own starting position and count when no epoch ended in it. The stop
+sequencer subtracts the sample count from a position inside a block, down to
+the block start, to name the first sample of the epoch in progress.
 
 A restart clears the engines and drops the write-back of every block in
 progress, although dumps of epochs that ended earlier in those blocks may
