@@ -218,9 +218,9 @@ module kg_corr_seq
 
   // Per-job records kept until the pass that uses them leaves the pipeline
 
-  logic [       39:0] last_sample;
-  logic [INDEX_W-1:0] end_sample;
-  logic [INDEX_W-1:0] boundary_sample;
+  logic [              39:0] last_sample;
+  logic [       INDEX_W-1:0] end_sample;
+  logic [       INDEX_W-1:0] boundary_sample;
   logic [       INDEX_W-1:0] resume_sample;
   logic [       EPOCH_W-1:0] resume_epoch;
   logic [SAMPLE_COUNT_W-1:0] resume_count;
