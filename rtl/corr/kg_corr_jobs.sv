@@ -141,7 +141,6 @@ module kg_corr_jobs
   logic [SLOTS-1:0]                     start_stop;
   logic [SLOTS-1:0]                     start_slew;
   logic [SLOTS-1:0]                     mid_update;
-  logic [SLOTS-1:0]                     mid_applied;
   logic [SLOTS-1:0]                     slew_window;
   logic [SLOTS-1:0]                     boundary_inside_next;
   logic [SLOTS-1:0]                     boundary_at_end_next;
@@ -159,7 +158,6 @@ module kg_corr_jobs
     logic                boundary_none_q;
     logic                boundary_within;
     logic                boundary_last;
-    logic                epoch_fresh;
     logic                start_held;
     logic                unused_fields;
 
@@ -178,12 +176,9 @@ module kg_corr_jobs
     assign new_taps[slot] = update.taps_valid ? update.tap_offsets : saved.tap_offsets;
 
     // A START is an epoch boundary of its own: an update for the start
-    // epoch applies at the start sample, and so does an update for an epoch
-    // that began with the block (no sample of it correlated yet). Any other
-    // update applies at the first sample of the epoch it names, the one
-    // after the current epoch.
-    assign epoch_fresh = slot_start_q[slot] || (saved.sample_count == '0);
-    assign start_update[slot] = epoch_fresh && update.valid && (update.epoch == saved.epoch);
+    // epoch applies at the start sample. Any other update applies at the
+    // first sample of the epoch it names, the one after the current epoch.
+    assign start_update[slot] = slot_start_q[slot] && update.valid && (update.epoch == saved.epoch);
     assign start_stop[slot] = start_update[slot] && update.stop;
     assign start_slew[slot] = start_update[slot] && update.slew_valid && !update.stop;
     assign mid_update[slot]   = !start_update[slot] && update.valid &&
@@ -200,15 +195,14 @@ module kg_corr_jobs
     end
 
     // An epoch that ends on the last sample of the block ends in this job,
-    // and the update of the next epoch waits for the next job's first sample
-    // unless it stops the channel. The next epoch's own successor is staged
-    // only once a sample of it is correlated, so that a command for it stays
-    // open to pushes until then. A job whose epoch has no sample correlated
-    // yet therefore holds back the last sample instead, and the next job on
-    // the same block closes the epoch with the staged update.
+    // with the update of the next epoch. A job whose epoch has no sample
+    // correlated yet (a START, or after such an end) holds back that last
+    // sample instead, because the update of the next epoch is staged only
+    // once a sample of its epoch is in, and the next job on the same block
+    // then closes the epoch with it.
     assign boundary_within = !boundary_none_q && (boundary_sum_q <= 13'(BLOCK_SAMPLES));
     assign boundary_last = (boundary_sum_q == 13'(BLOCK_SAMPLES));
-    assign start_held = epoch_fresh && boundary_last;
+    assign start_held = (slot_start_q[slot] || (saved.sample_count == '0)) && boundary_last;
     assign boundary_inside_next[slot] = !start_stop[slot] && boundary_within && !start_held;
     assign job_boundary_next[slot] = BLOCK_OFFSET_W'(boundary_sum_q);
     assign stop_inside_next[slot] = boundary_inside_next[slot] && mid_update[slot] && update.stop;
@@ -230,9 +224,8 @@ module kg_corr_jobs
 
     // The slewed window is filled for a slew at the start sample or at an
     // epoch end inside the block
-    assign slew_window[slot] = start_slew[slot] || (boundary_inside_next[slot] && !boundary_last &&
+    assign slew_window[slot] = start_slew[slot] || (boundary_inside_next[slot] &&
         mid_update[slot] && update.slew_valid && !update.stop);
-    assign mid_applied[slot] = mid_update[slot] && (update.stop || !boundary_last);
 
     kg_corr_prep prep (
         .clk                   (clk),
@@ -291,7 +284,7 @@ module kg_corr_jobs
     start_update_q  <= start_update;
     start_stop_q    <= start_stop;
     start_slew_q    <= start_slew;
-    mid_update_q    <= mid_applied;
+    mid_update_q    <= mid_update;
     slew_window_q   <= slew_window;
   end
 

@@ -369,6 +369,8 @@ module kg_sched
   loop_mode_e                     wb_mode_after;
   logic                           wb_epoch_began;
   logic           [          1:0] wb_rate_command;
+  logic                           wb_applied_ahead;
+  logic           [NUM_CHANNELS-1:0] applied_ahead_q;
   logic                           wb_request;
   stage_request_e                 wb_request_kind;
   logic           [  EPOCH_W-1:0] wb_request_epoch;
@@ -387,6 +389,7 @@ module kg_sched
       .engine_mode        (engine_mode),
       .channel_mode       (mode_q),
       .engine_rate_command(engine_rate_command),
+      .channel_applied_ahead(applied_ahead_q),
       .taken              (wb_taken),
       .channel            (wb_channel),
       .state              (wb_state),
@@ -397,6 +400,7 @@ module kg_sched
       .mode_after         (wb_mode_after),
       .epoch_began        (wb_epoch_began),
       .rate_command       (wb_rate_command),
+      .applied_ahead      (wb_applied_ahead),
       .request            (wb_request),
       .request_kind       (wb_request_kind),
       .request_epoch      (wb_request_epoch)
@@ -417,6 +421,20 @@ module kg_sched
       rate_command_q <= '0;
     end else if (wb_commit && wb_epoch_began) begin
       rate_command_q[wb_index] <= wb_rate_command;
+    end
+  end
+
+  // Channels whose stage was applied at a block end and is not yet reported
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      applied_ahead_q <= '0;
+    end else begin
+      if (started) begin
+        applied_ahead_q[CH_W'(started_channel)] <= 1'b0;
+      end
+      if (wb_commit) begin
+        applied_ahead_q[wb_index] <= wb_applied_ahead;
+      end
     end
   end
 

@@ -229,6 +229,13 @@ module kg_sched_dispatch
       loop_kept.code_rate_valid = 1'b0;
     end
   end
+  // A running channel whose epoch has no sample yet cannot reach the end of
+  // that epoch in this block, and the loop's update for the epoch after is
+  // kept for the job that does, with that epoch's stage.
+  logic loop_boundary_open;
+
+  assign loop_boundary_open = !state_rdata.started || (state_rdata.sample_count != '0);
+
   assign loop_mode_ok     = ((command_rdata.valid && command_rdata.loop_mode_valid) ?
       (command_rdata.loop_mode == LOOP_TRACKING || command_rdata.loop_mode == LOOP_TONG) :
       (d_mode_q == LOOP_TRACKING || d_mode_q == LOOP_TONG));
@@ -273,7 +280,8 @@ module kg_sched_dispatch
       e_loop_q         <= loop_kept;
       e_slew_command_q <= slew_command_rdata;
       e_slew_loop_q    <= slew_loop_rdata;
-      e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok;
+      e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok &&
+          loop_boundary_open;
       e_ring_valid_q   <= d_ring_valid_q;
       e_pulse_q        <= d_pulse;
       e_newest_q       <= d_newest_q;

@@ -22,6 +22,7 @@ module kg_sched_writeback
     input loop_mode_e [ NUM_ENGINES-1:0]              engine_mode,
     input loop_mode_e [NUM_CHANNELS-1:0]              channel_mode,
     input logic       [ NUM_ENGINES-1:0][        1:0] engine_rate_command,
+    input logic       [NUM_CHANNELS-1:0]              channel_applied_ahead,
 
     output logic                           taken,
     output logic           [CHANNEL_W-1:0] channel,
@@ -33,6 +34,7 @@ module kg_sched_writeback
     output loop_mode_e                     mode_after,
     output logic                           epoch_began,
     output logic           [          1:0] rate_command,
+    output logic                           applied_ahead,
     output logic                           request,
     output stage_request_e                 request_kind,
     output logic           [  EPOCH_W-1:0] request_epoch
@@ -158,23 +160,38 @@ module kg_sched_writeback
 
   // An empty stage is not used by the engine, so when its epoch has begun
   // the stage is asked for the epoch after it. This also covers the start
-  // epoch. An epoch that began with the block has no sample correlated, and
-  // its stage stays for the next job, which applies it at its first sample.
-  // The request of every engine is formed ahead of the grant.
+  // epoch. A stage applied at the end of a block, where its epoch has no
+  // sample yet, is reported applied only by the channel's next write-back,
+  // because the stage after it must stay open to pushes until a sample of
+  // its epoch is in. The request of every engine is formed ahead of the
+  // grant.
   logic           [NUM_ENGINES-1:0]              engine_request;
   stage_request_e [NUM_ENGINES-1:0]              engine_request_kind;
   logic           [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_request_epoch;
+  logic           [NUM_ENGINES-1:0]              engine_applied_ahead;
 
   always_comb begin
     for (int index = 0; index < NUM_ENGINES; index++) begin
+      logic sampled;
+      logic owed;
+
+      sampled = writeback_state[index].sample_count != '0;
+      owed    = channel_applied_ahead[CH_W'(writeback_channel[index])];
+
       engine_request[index]       = 1'b0;
       engine_request_kind[index]  = STAGE_APPLIED;
       engine_request_epoch[index] = engine_epoch[index];
+      engine_applied_ahead[index] = 1'b0;
       if (!writeback_overrun[index] && !writeback_stopped[index]) begin
         if (writeback_update_used[index]) begin
-          engine_request[index] = 1'b1;
-        end else if ((writeback_state[index].epoch == engine_epoch[index]) &&
-                     (writeback_state[index].sample_count != '0)) begin
+          engine_request[index]       = sampled;
+          engine_applied_ahead[index] = !sampled;
+        end else if (owed && sampled) begin
+          engine_request[index]       = 1'b1;
+          engine_request_epoch[index] = writeback_state[index].epoch;
+        end else if (owed) begin
+          engine_applied_ahead[index] = 1'b1;
+        end else if ((writeback_state[index].epoch == engine_epoch[index]) && sampled) begin
           engine_request[index]       = 1'b1;
           engine_request_kind[index]  = STAGE_NEXT;
           engine_request_epoch[index] = engine_next_epoch[index];
@@ -199,6 +216,7 @@ module kg_sched_writeback
   loop_mode_e                     mode_after_q;
   logic                           epoch_began_q;
   logic           [          1:0] rate_command_q;
+  logic                           applied_ahead_q;
   logic                           request_q;
   stage_request_e                 request_kind_q;
   logic           [  EPOCH_W-1:0] request_epoch_q;
@@ -214,6 +232,7 @@ module kg_sched_writeback
         mode_after_q    <= engine_mode_after[index];
         epoch_began_q   <= writeback_boundary[index] || writeback_update_used[index];
         rate_command_q  <= writeback_update_used[index] ? engine_rate_command[index] : 2'b00;
+        applied_ahead_q <= engine_applied_ahead[index];
         request_q       <= engine_request[index];
         request_kind_q  <= engine_request_kind[index];
         request_epoch_q <= engine_request_epoch[index];
@@ -229,6 +248,7 @@ module kg_sched_writeback
   assign mode_after    = mode_after_q;
   assign epoch_began   = epoch_began_q;
   assign rate_command  = rate_command_q;
+  assign applied_ahead = applied_ahead_q;
   assign request       = request_q;
   assign request_kind  = request_kind_q;
   assign request_epoch = request_epoch_q;

@@ -386,10 +386,8 @@ static void write_tic(channel_t *c, int ch) {
   c->tic_latched = 1;
 }
 
-/* Dump of the epoch that ended at sample `last`, then its successor's
-   commands. At the end of a block only a stop applies here, and the other
-   commands wait for the first sample of the next run. */
-static void epoch_boundary(channel_t *c, int ch, int64_t last, int block_end) {
+/* Dump of the epoch that ended at sample `last`, then its successor's commands */
+static void epoch_boundary(channel_t *c, int ch, int64_t last) {
   merged_t m = merge(c, c->epoch + 1);
   write_dump(c, ch, last, m.stop);
   c->boundary_seen = 1;
@@ -402,7 +400,7 @@ static void epoch_boundary(channel_t *c, int ch, int64_t last, int block_end) {
   if (m.stop) {
     c->stopped = 1;
     c->update_used = 1;
-  } else if (!block_end) {
+  } else {
     apply(c, &m, 0);
   }
 }
@@ -415,12 +413,11 @@ static int ends_epoch(const channel_t *c) {
 
 /* Process samples up to (not including) end; returns the records waiting.
    A run that begins its epoch (at the start sample, or with no sample of
-   the epoch yet) applies that epoch's commands first, and leaves out the
-   last sample of its block when the epoch ends on it, so that the next run
-   ends that epoch with the commands of its successor. */
+   the epoch yet) leaves out the last sample of its block when the epoch
+   ends on it, so that the next run ends that epoch with the commands of its
+   successor. */
 int cref_run(int ch, long long end) {
   channel_t *c = &channels[ch];
-  int64_t first = c->next;
   int fresh = c->next == c->start || c->count == 0;
   c->boundary_seen = 0;
   c->update_used = 0;
@@ -430,14 +427,14 @@ int cref_run(int ch, long long end) {
     int sample, si, sq, k, cosine, sine, wiped_i, wiped_q;
     uint64_t sum;
 
-    if (fresh && n == first) {
+    if (n == c->start) {
       merged_t m = merge(c, c->epoch);
       if (m.stop) {
         c->stopped = 1;
         c->update_used = 1;
         break;
       }
-      apply(c, &m, n == c->start);
+      apply(c, &m, 1);
     }
 
     if (fresh && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
@@ -468,7 +465,7 @@ int cref_run(int ch, long long end) {
     c->next = n + 1;
     if (sum >> 32) {
       advance_chip(c);
-      if (c->period == c->period_end) epoch_boundary(c, ch, n, c->next % BLOCK_SAMPLES == 0);
+      if (c->period == c->period_end) epoch_boundary(c, ch, n);
     }
   }
   return c->records;

@@ -681,8 +681,7 @@ module tb_corr;
             cref_state(ch, state_words);
             state        = to_state(state_words);
             block        = longint'(state.next_sample) / BLOCK_SAMPLES;
-            update_epoch = (first_job[ch] || state.sample_count == 0) ? int'(state.epoch) :
-                int'(state.epoch) + 1;
+            update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
             update_valid = cref_update(ch, update_epoch, update_words);
 
             // TIC on the slew sample or next to it

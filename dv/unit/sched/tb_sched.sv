@@ -397,6 +397,7 @@ module tb_sched #(
   chan_update_t                                  looped                     [NUM_CHANNELS];
   logic                                          loop_written               [NUM_CHANNELS];
   logic                                          carrier_commanded          [NUM_CHANNELS];
+  logic                                          applied_ahead              [NUM_CHANNELS];
   logic                                          code_commanded             [NUM_CHANNELS];
   loop_mode_e                                    mode                       [NUM_CHANNELS];
   logic                                          held                       [NUM_CHANNELS];
@@ -939,6 +940,7 @@ module tb_sched #(
       shadow[channel]       = start_reference(words_q[channel], sample, epoch);
       mode[channel]         = loop_mode_e'(words_q[channel][W_CTRL][8:7]);
       loop_written[channel] = 1'b0;
+      applied_ahead[channel] = 1'b0;
       dump_seen[channel]    = 1'b0;
       expect_stop[channel]  = EXPECT_NONE;
       phase[channel]        = CH_ACTIVE;
@@ -997,7 +999,7 @@ module tb_sched #(
 
     // Loop fields count only for a write of this run naming the epoch that starts
     loop_applies = loop_written[channel] && loop.valid && loop.epoch == state.epoch + 1 &&
-        tracking_or_tong(epoch_mode);
+        tracking_or_tong(epoch_mode) && !(state.started && state.sample_count == 0);
 
     // A command rate applied at the epoch now running also holds over the
     // loop rate of its type for the next one, because that loop update was
@@ -1323,6 +1325,7 @@ module tb_sched #(
         chan_state_t next;
         logic boundary;
         logic update_used;
+        logic owed;
         logic stopped;
         logic overrun;
         logic dropped;
@@ -1359,13 +1362,12 @@ module tb_sched #(
         overrun            = ($urandom_range(0, 999) < overrun_percent);
         if (next.sample_count == 0) next.sample_count = 1;
 
-        // A job that begins its epoch (a START, or an epoch that began with
-        // the block before) applies that epoch's stage at its first sample.
-        // An epoch that ends with the block applies only a stop of the next
-        // one, and the next job begins that epoch.
-        if (dispatch_start_block(state) || state.sample_count == 0) begin
+        // A START applies the stage of its epoch at its first sample. An
+        // epoch that began with the block cannot end before the block's last
+        // sample, which such a job holds back, so it has no boundary.
+        if (dispatch_start_block(state)) begin
           update_used = update.valid && (update.epoch == state.epoch);
-        end else begin
+        end else if (state.sample_count != 0) begin
           boundary    = ($urandom_range(0, 99) < boundary_percent);
           update_used = boundary && update.valid && (update.epoch == state.epoch + 1);
         end
@@ -1374,10 +1376,7 @@ module tb_sched #(
           next.epoch      = state.epoch + 1;
           boundary_sample = boundary_sample + 64'($urandom_range(1, 1024));
           if (block_end) boundary_sample = (64'(block) + 1) << BLOCK_SHIFT;
-          if (boundary_sample == (64'(block) + 1) << BLOCK_SHIFT) begin
-            next.sample_count = 0;
-            update_used = update_used && update.stop;
-          end
+          if (boundary_sample == (64'(block) + 1) << BLOCK_SHIFT) next.sample_count = 0;
         end
         if (update_used && update.stop) begin
           stopped = 1'b1;
@@ -1457,6 +1456,8 @@ module tb_sched #(
           carrier_commanded[channel] = update_used && carrier_command;
           code_commanded[channel]    = update_used && code_command;
         end
+        owed                   = applied_ahead[channel];
+        applied_ahead[channel] = 1'b0;
         if (overrun) begin
           expect_stop[channel] = EXPECT_OVERRUN;
           phase[channel]       = CH_STOPPING;
@@ -1466,8 +1467,13 @@ module tb_sched #(
           phase[channel]       = CH_STOPPING;
           expected_requests[channel].push_back('{STAGE_FINAL, next.epoch});
           expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
+        end else if (update_used && next.sample_count == 0) begin
+          // A stage applied at the block end is reported by the next write-back
+          applied_ahead[channel] = 1'b1;
         end else if (update_used) begin
           expected_requests[channel].push_back('{STAGE_APPLIED, update.epoch});
+        end else if (owed) begin
+          expected_requests[channel].push_back('{STAGE_APPLIED, next.epoch});
         end else if (next.epoch == update.epoch && next.sample_count != 0) begin
           // An empty stage whose epoch has begun with a sample is asked for
           // the next one
@@ -1670,6 +1676,7 @@ module tb_sched #(
       loop_written[channel]     = 1'b0;
       carrier_commanded[channel] = 1'b0;
       code_commanded[channel]   = 1'b0;
+      applied_ahead[channel]    = 1'b0;
       expect_stop[channel]      = EXPECT_NONE;
       final_sent[channel]       = 0;
       final_seen[channel]       = 0;
@@ -2323,6 +2330,7 @@ module tb_sched #(
     shadow[channel]       = start_reference(words_q[channel], sample, epoch);
     mode[channel]         = LOOP_OPEN;
     loop_written[channel] = 1'b0;
+    applied_ahead[channel] = 1'b0;
     dump_seen[channel]    = 1'b0;
     expected_requests[channel].push_back('{STAGE_NEXT, epoch});
     if (restarted) begin
