@@ -538,12 +538,14 @@ endfunction
 `include "top_loop_rate_command.svh"
 `include "top_loop_code_limit.svh"
 `include "top_loop_tong_fraction.svh"
+`include "top_epoch_end_loop.svh"
 
 function automatic bit is_loop_test(input string name);
   case (name)
     "top_loop_pull_in", "top_loop_cn0_steps", "top_loop_bump", "top_loop_tong",
     "top_stage_merge", "top_loop_mid_group", "top_loop_occupancy", "top_loop_reset",
-    "top_loop_rate_command", "top_loop_code_limit", "top_loop_tong_fraction":
+    "top_loop_rate_command", "top_loop_code_limit", "top_loop_tong_fraction",
+    "top_epoch_end_loop":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -561,6 +563,7 @@ task automatic run_loop_test(input string name);
     "top_loop_rate_command":  test_loop_rate_command();
     "top_loop_code_limit":    test_loop_code_limit();
     "top_loop_tong_fraction": test_loop_tong_fraction();
+    "top_epoch_end_loop":     test_epoch_end_loop();
     default:                  test_loop_reset();
   endcase
 endtask
