@@ -1035,7 +1035,8 @@ planned, which do not exist yet.
    * - 6.10 to 6.12
      - Open and bypass modes, updates, reset, stop and restart
      - ``loop_bypass``, ``loop_reset``, ``loop_random_state``,
-       ``top_stage_merge``, ``top_loop_reset``
+       ``top_stage_merge``, ``top_loop_reset``, ``top_loop_rate_command``,
+       ``top_epoch_end_loop*``
      -
    * - 6
      - Loop engine rate of one record every 32 cycles
@@ -1368,6 +1369,11 @@ this specification, and each has rows of its own.
      - ``top_epoch_end_restart``, ``top_epoch_end_overrun``, their
        ``_layout`` and second-seed rows, and ``top_overrun`` (known
        failures)
+   * - Tracking and Tong channels whose epochs end on a block's last sample,
+       with rate commands at the loop's epochs, loop slews, a restart after
+       such an epoch end and STOPs at one
+     - ``top_epoch_end_loop``, ``top_epoch_end_loop_layout``,
+       ``top_epoch_end_loop_seed479`` (known failures, by the restart)
    * - Restarts behind a held measurement ring
      - ``time_timebase_held``, ``time_timebase_held_random``,
        ``top_time_restart_held``
@@ -1391,6 +1397,26 @@ this specification, and each has rows of its own.
        their second-seed rows, ``top_push_after_stop``,
        ``top_push_after_stop_layout`` (known failure, by the epoch end on
        a block's last sample before its overrun)
+
+In ``top_epoch_end_loop``, 13 L5/E5a channels run in tracking or Tong mode
+on noise. Channels at 0.5 chip a sample with 512-chip and 1,024-chip epochs
+from a block start end an epoch on a block's last sample again and again,
+because their bandwidth entry has no DLL gain and their aiding word is zero,
+so the loop keeps the code rate. Two channels with 1,170-sample epochs from
+586 samples into a block end their third epoch on a block's last sample. A
+Tong channel with a step of -128 chips is dismissed on every counted dump,
+and each dismissal moves its grid by 256 samples. Three channels of random
+length and code rate use an entry with DLL gains, one of them in Tong mode
+with a short step. One of them and a channel of 2,048-sample epochs bump.
+CARRIER_RATE and CODE_RATE commands name the epochs of loop updates and the
+epochs after them. The first run ends in a restart 3,000 to 9,000 cycles
+after the block that ends the third 1,170-sample epoch completes, and the
+second in STOPs, those of the 1,170-sample channels at the end of their
+third epoch. Every record is compared with the channel model and the loop
+model, and each stop record must name the epoch after the channel's newest
+dump and a next sample as section 7.5 of the specification gives it. The
+test fails unless a loop rate and a loop slew follow an epoch that ends a
+block, a bump slews, and a command meets a loop rate that it drops.
 
 3 Coverage closure
 ==================
