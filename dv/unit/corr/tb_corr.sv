@@ -661,6 +661,21 @@ module tb_corr;
       if (dispatch.valid && dispatch.ready) begin
         dispatch.valid <= 1'b0;
       end else if (!dispatch.valid && (dispatch_gap == 0)) begin
+        // Lowest block a channel still needs. A channel that re-reads its
+        // blocks falls behind the round robin, and the others wait for it
+        // rather than let the writer overwrite its block.
+        longint lowest;
+        lowest = -1;
+        for (int ch = 0; ch < channel_count; ch++) begin
+          if (!finished[ch] && ch != overrun_channel) begin
+            int unsigned state_words[STATE_WORDS];
+            longint needed;
+            cref_state(ch, state_words);
+            needed = longint'(to_state(state_words).next_sample) / BLOCK_SAMPLES - (held[ch] ? 1 : 0);
+            if (lowest < 0 || needed < lowest) lowest = needed;
+          end
+        end
+
         for (int step = 0; step < channel_count; step++) begin
           int ch;
           ch = (pick + step) % channel_count;
@@ -681,6 +696,7 @@ module tb_corr;
             cref_state(ch, state_words);
             state        = to_state(state_words);
             block        = longint'(state.next_sample) / BLOCK_SAMPLES;
+            if (lowest >= 0 && block > lowest + RING_SLOTS - 3 && ch != overrun_channel) continue;
             update_epoch = first_job[ch] ? int'(state.epoch) : int'(state.epoch) + 1;
             update_valid = cref_update(ch, update_epoch, update_words);
 
