@@ -463,18 +463,20 @@ stop, at a TIC on the boundary sample (the latch then sees the new epoch),
 and at the end of the block when the epoch ends on its last sample.
 
 An epoch that ends on the last sample of a block is dumped by that block's
-job, and the position saved names the next epoch with no sample of it.
-The staged update of the next epoch is applied there only when it stops the
-channel. Otherwise it is applied at the first sample of the next job, as the
-update of a start epoch is, and the scheduler stages the epoch after it only
-once that job has correlated samples of the epoch. A command for that later
-epoch therefore stays open to pushes until the epoch's first sample has been
-correlated. A job that begins its epoch in this way, or a START job, cannot
-close the epoch, because the update of the epoch after it is not staged yet.
-When its epoch ends on the last sample of its block, the job stops before that
-sample, and the next job on the same block correlates it and closes the
-epoch. The scheduler adds one to the lag of such a channel at the
-write-back, because its next block is the one it has just read. A slew is applied by the second pass like the other fields of the
+job, which applies the staged update of the next epoch there, so the position
+saved names the next epoch with no sample of it. The scheduler reports that
+stage applied only at the channel's next write-back, and stages the epoch
+after it then, so a command for that later epoch stays open to pushes until
+the epoch's first sample has been correlated. The next job therefore has no
+stage for the end of its epoch, and the dispatch gives it no loop update,
+which stays in the loop stage for the job that closes the epoch. A START job
+has the same limit. When the epoch of such a job ends on the last sample of
+its block, the job stops before that sample, and the next job on the same
+block correlates it and closes the epoch with the staged update. The
+scheduler adds one to the lag of such a channel at the write-back, because
+its next block is the one it has just read.
+
+A slew is applied by the second pass like the other fields of the
 update. Its lanes read the slewed replica window (section 4.4), and the
 1/256-chip part of the slew is added to the pass step and to each lane
 offset, so no pass of its own moves the code. With that fraction, a pass

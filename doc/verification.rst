@@ -1368,13 +1368,12 @@ this specification, and each has rows of its own.
    * - A restart or overrun after an epoch that ends on a block's last
        sample
      - ``top_epoch_end_restart``, ``top_epoch_end_overrun``, their
-       ``_layout`` and second-seed rows, and ``top_overrun`` (known
-       failures)
+       ``_layout`` and second-seed rows, and ``top_overrun``
    * - Tracking and Tong channels whose epochs end on a block's last sample,
        with rate commands at the loop's epochs, loop slews, a restart after
        such an epoch end and STOPs at one
      - ``top_epoch_end_loop``, ``top_epoch_end_loop_layout``,
-       ``top_epoch_end_loop_seed479`` (known failures, by the restart)
+       ``top_epoch_end_loop_seed479``
    * - Restarts behind a held measurement ring
      - ``time_timebase_held``, ``time_timebase_held_random``,
        ``top_time_restart_held``
@@ -1396,8 +1395,7 @@ this specification, and each has rows of its own.
      - ``cmdq_stop_idle``, ``cmdq_stop_idle_channels16``,
        ``top_start_after_stop``, ``top_start_after_stop_layout``,
        their second-seed rows, ``top_push_after_stop``,
-       ``top_push_after_stop_layout`` (known failure, by the epoch end on
-       a block's last sample before its overrun)
+       ``top_push_after_stop_layout``
 
 In ``top_epoch_end_loop``, 13 L5/E5a channels run in tracking or Tong mode
 on noise. Channels at 0.5 chip a sample with 512-chip and 1,024-chip epochs

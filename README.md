@@ -164,24 +164,13 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
-- Eight rows fail and are marked known-fail: `top_overrun` (seed 43),
-  `top_epoch_end_restart`, `top_epoch_end_overrun`, their layout-build and
-  second-seed rows, and `top_push_after_stop_layout` (seed 461), whose
-  channel 11 overruns after an epoch ending on sample 13,311. An epoch that ends on the last sample of a block
-  is dumped only by the channel's next job, because the engine's job
-  preparation counts an epoch boundary at offset 1,024 as outside the
-  block. A restart or an overrun found at that next dispatch then loses
-  the dump, and the stop record names the finished epoch, where by
-  sections 4.4, 4.11 and 7.5 its dump is due and the record names the
-  epoch after it. The resume point of a block cut by a restart wraps 1,024
-  to 0 in the same case, so a TIMEBASE stop record can name a sample 1,024
-  too early. A mend that closed such an epoch in its own job, and applied
-  the next epoch's update at the next job, passed these rows but left the
-  loop's update for the epoch after to overwrite the waiting one in the
-  channel's single loop-stage slot, so that epoch ran on the wrong loop
-  rates (`top_loop_mid_group`, `top_random_mix_reset` and
-  `top_random_mix_seed403` failed). It was taken back. The mend needs a
-  loop-stage slot for each of two epochs.
+- A channel whose epoch has no sample yet when its job begins (a START, or
+  the epoch after one that ended on a block's last sample) stops that job
+  before the block's last sample if its epoch ends there, and reads the
+  block again for that one sample. A channel whose epochs are exactly 1,024
+  samples and aligned to the blocks therefore takes two jobs per block. The
+  occupancy rows do not run such channels, so the engine load of many of
+  them was reasoned, not measured.
 - The command queue takes a channel as idle two cycles after the
   scheduler queues its stop record, so a push in those two cycles still
   finds it active. Firmware cannot have read the record by then, because
