@@ -46,6 +46,8 @@ module kg_replica_source
   localparam int CHIP_SUM_W = CODE_LENGTH_W + 1;
   localparam int WORD_OFFSET_W = $clog2(CODEMEM_W);
   localparam int SEGMENT_W = WORD_OFFSET_W + 1;  // 1..128 chips
+  localparam int SMALL_W = $clog2(STEPS + SHIFTS - 1);
+  localparam int SMALL_SUM_W = $clog2((1 << SMALL_W) + UNLOAD);
 
   typedef logic [CHIP_SUM_W-1:0] chip_sum_t;
 
@@ -398,6 +400,12 @@ module kg_replica_source
   logic [       SHIFTS-1:0]                    take_select;
   logic [       SHIFTS-1:0][QUEUE_COUNT_W-1:0] remaining;
   logic [QUEUE_COUNT_W-1:0]                    count_next;
+  logic [     SEGMENTS-1:0]                    segment_go;
+  logic                                        count_high;
+  logic [     SEGMENTS-1:0][  SMALL_SUM_W-1:0] small_sum;
+  logic [       SHIFTS-1:0]                    four_held;
+  logic [     SEGMENTS-1:0][       SHIFTS-1:0] four_after;
+  logic [       SHIFTS-1:0]                    four_select;
 
   // Both segments are shifted and sized at once, and the read index only
   // picks the results, to keep it off the wide word select.
@@ -440,17 +448,42 @@ module kg_replica_source
 
   always_comb begin
     count_next      = '0;
-    count_four_next = 1'b0;
     count_room_next = 1'b0;
     for (int step = 0; step < SHIFTS; step++) begin
       remaining[step] = count_sum - QUEUE_COUNT_W'(step);
       if (take_select[step]) begin
         count_next      = count_next | remaining[step];
-        count_four_next = count_four_next || (remaining[step] >= QUEUE_COUNT_W'(STEPS));
         count_room_next = count_room_next || (remaining[step] <= QUEUE_COUNT_W'(QUEUE - UNLOAD));
       end
     end
   end
+
+  // The four-chip test of every take is formed without the count sum. A
+  // count of eight or more passes every take, and below that only its low
+  // bits and the unload of each segment are added. A take never exceeds
+  // the queued count, which the checker asserts, so no take wraps.
+  assign count_high = |count_q[QUEUE_COUNT_W-1:SMALL_W];
+
+  always_comb begin
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      segment_go[segment] = memory && segment_ready_q[segment] && count_room_q &&
+          read_select_q[segment];
+      small_sum[segment] = SMALL_SUM_W'(count_q[SMALL_W-1:0]) +
+          SMALL_SUM_W'(segment_unload[segment]);
+    end
+    for (int step = 0; step < SHIFTS; step++) begin
+      four_held[step] = count_high ||
+          (SMALL_SUM_W'(count_q[SMALL_W-1:0]) >= SMALL_SUM_W'(STEPS + step));
+      four_select[step] = four_held[step] && (segment_go == '0);
+      for (int segment = 0; segment < SEGMENTS; segment++) begin
+        four_after[segment][step] = count_high ||
+            (small_sum[segment] >= SMALL_SUM_W'(STEPS + step));
+        four_select[step] = four_select[step] || (four_after[segment][step] && segment_go[segment]);
+      end
+    end
+  end
+
+  assign count_four_next = |(take_select & four_select);
 
   // Shift out the taken chips and append the unloaded ones behind the rest
   always_ff @(posedge clk) begin
