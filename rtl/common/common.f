@@ -18,6 +18,7 @@ rtl/common/kg_if_dump.sv
 rtl/common/kg_if_acq_frame.sv
 rtl/common/kg_if_tic.sv
 rtl/common/kg_sync2.sv
+rtl/common/kg_carry_save_sum.sv
 rtl/common/kg_clear_tree.sv
 rtl/common/kg_async_fifo.sv
 rtl/common/kg_cdc_handshake.sv

@@ -20,6 +20,7 @@ module kg_mitig_notch_product #(
   localparam int A_TOP_W = A_W - A_SLICE_W * (A_SLICES - 1);
   localparam int B_TOP_W = B_W - B_SLICE_W * (B_SLICES - 1);
   localparam int PARTIAL_W = A_SLICE_W + B_SLICE_W + 2;
+  localparam int ROWS = A_SLICES * B_SLICES;
 
   typedef logic signed [A_SLICE_W:0] a_slice_t;
   typedef logic signed [B_SLICE_W:0] b_slice_t;
@@ -84,17 +85,55 @@ module kg_mitig_notch_product #(
   // Stage 3: sum of the shifted partial products
   // ==========================================================================
 
-  product_t sum;
-
-  always_comb begin
-    sum = '0;
+  // The partial products are summed by a compressor tree and a carry-select
+  // adder, since a plain sum leaves a carry chain the length of the product.
+  // A signed partial is not sign-extended. Its sign bit is inverted in place
+  // and the constant row takes 2^k off for a sign at bit k, which keeps the
+  // sign register off every column above it.
+  function automatic product_t sign_constant();
+    product_t constant;
+    int       position;
+    constant = '0;
     for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
       for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
-        sum = sum + (product_t'(partial[slice_a][slice_b])
-            <<< (slice_a * A_SLICE_W + slice_b * B_SLICE_W));
+        position = slice_a * A_SLICE_W + slice_b * B_SLICE_W + PARTIAL_W - 1;
+        if (((slice_a == A_SLICES - 1) || (slice_b == B_SLICES - 1)) && (position < PRODUCT_W)) begin
+          constant = constant - (product_t'(1) << position);
+        end
       end
     end
+    return constant;
+  endfunction
+
+  localparam product_t SIGN_CONSTANT = sign_constant();
+
+  logic [       ROWS:0][PRODUCT_W-1:0] rows;
+  logic [PRODUCT_W-1:0]                sum;
+
+  // Low slices of both operands give a partial that is never negative
+  always_comb begin
+    for (int slice_a = 0; slice_a < A_SLICES; slice_a++) begin
+      for (int slice_b = 0; slice_b < B_SLICES; slice_b++) begin
+        if ((slice_a == A_SLICES - 1) || (slice_b == B_SLICES - 1)) begin
+          rows[slice_a*B_SLICES+slice_b] = product_t'({
+            !partial[slice_a][slice_b][PARTIAL_W-1], partial[slice_a][slice_b][PARTIAL_W-2:0]
+          }) << (slice_a * A_SLICE_W + slice_b * B_SLICE_W);
+        end else begin
+          rows[slice_a*B_SLICES+slice_b] = product_t'(partial[slice_a][slice_b][PARTIAL_W-2:0])
+              << (slice_a * A_SLICE_W + slice_b * B_SLICE_W);
+        end
+      end
+    end
+    rows[ROWS] = SIGN_CONSTANT;
   end
+
+  kg_carry_save_sum #(
+      .WIDTH(PRODUCT_W),
+      .ROWS (ROWS + 1)
+  ) u_sum (
+      .rows(rows),
+      .sum (sum)
+  );
 
   always_ff @(posedge clk) begin
     product <= sum;
