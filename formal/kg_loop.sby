@@ -32,6 +32,7 @@ rtl/common/kg_if_record.sv
 rtl/common/kg_if_loop_stage.sv
 rtl/common/kg_ram_1r1w.sv
 rtl/common/kg_clear_tree.sv
+rtl/common/kg_carry_save_sum.sv
 rtl/loop/kg_loop_pkg.sv
 rtl/loop/kg_loop_multiply.sv
 rtl/loop/kg_loop_cordic.sv

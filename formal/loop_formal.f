@@ -4,6 +4,7 @@ kg_if_record.sv
 kg_if_loop_stage.sv
 kg_ram_1r1w.sv
 kg_clear_tree.sv
+kg_carry_save_sum.sv
 kg_loop_pkg.sv
 kg_loop_multiply.sv
 kg_loop_cordic.sv
