@@ -105,8 +105,8 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +154 ps (981,489 cells): +4 ps beyond the 150 ps setup margin of the constraints, on the L1 notch tone product | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -10.5 ps (missed), that is -160.5 ps against the period less the 150 ps setup margin, on the replica window's data code count | `make synth` (same run) |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +179 ps (987,212 cells): +29 ps beyond the 150 ps setup margin of the constraints, on the engine's job preparation | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +23.6 ps, that is -126.4 ps against the period less the 150 ps setup margin, on the replica window's data room count | `make synth` (same run) |
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (773,273 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
@@ -125,11 +125,13 @@ is wiring. The two transforms are compared with a 10 GB budget
 as in `syn/constraints.sdc`. The runs gave the results in the following
 table, with slack in picoseconds. Each unit was run in one of several
 checkouts taken during this tree's work, and the synthesized files of every
-unit are the same in that checkout as in this tree. The command queue and
-the scheduler were laid out again after the mend of the idle channel after
-its stop record. The other 24 units were not laid out again, because none
-of their RTL changed apart from a new signal in the stage interface
-(`kg_if_stage`), which they do not use. The scheduler is
+unit are the same in that checkout as in this tree. The engine, the
+scheduler, the loop and the mitigation were laid out again after the
+epoch-end mend and the timing changes of the replica window, the loop's
+multipliers and the notch products. The command queue was laid out after
+the mend of the idle channel after its stop record. The other 21 units were
+not laid out again, because none of their RTL changed apart from a new
+signal in the stage interface (`kg_if_stage`), which they do not use. The scheduler is
 repaired for hold with a margin of 15 ps, after a run without it missed
 hold by 2.2 ps at the fast corner.
 
@@ -137,15 +139,15 @@ hold by 2.2 ps at the fast corner.
 |------|------:|------:|------:|------:|------:|----:|------|------|
 | `kg_ingest` | 15,207 | +384.7 | +797.9 | +40.7 | +29.7 | 0 | equivalent | pass |
 | `kg_dfe` | 14,495 | +381.4 | +847.4 | +47.4 | +22.0 | 0 | equivalent | pass |
-| `kg_mitig` | 59,626 | +268.6 | +442.3 | +45.2 | +17.3 | 0 | equivalent | pass |
+| `kg_mitig` | 63,505 | +279.5 | +434.2 | +45.9 | +18.8 | 0 | equivalent | pass |
 | `kg_ring` | 3,618 | +514.6 | +565.7 | +39.7 | +18.0 | 0 | equivalent | pass |
 | `kg_regs` | 32,819 | +573.0 | +796.3 | +43.5 | +12.2 | 0 | equivalent | pass |
 | `kg_dma` | 23,161 | +209.0 | +420.9 | +14.5 | +15.9 | 0 | equivalent | pass |
 | `kg_cmdq` | 28,589 | +268.7 | +741.5 | +64.4 | +20.7 | 0 | equivalent | pass |
-| `kg_sched` | 75,732 | +82.4 | +328.5 | +39.3 | +13.5 | 0 | equivalent | pass |
-| `kg_loop` | 57,233 | +115.2 | +358.7 | +24.9 | +15.1 | 0 | equivalent | pass |
+| `kg_sched` | 76,863 | +90.0 | +339.5 | +27.3 | +11.9 | 0 | equivalent | pass |
+| `kg_loop` | 58,748 | +135.0 | +365.7 | +30.0 | +14.9 | 0 | equivalent | pass |
 | `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
-| `kg_corr` | 123,127 | +195.3 | +427.5 | +23.7 | +12.3 | 0 | equivalent | pass |
+| `kg_corr` | 123,528 | +247.8 | +419.5 | +30.2 | +18.4 | 0 | equivalent | pass |
 | `kg_acq_glue` | 1,670 | +422.8 | +554.9 | +69.1 | +46.8 | 0 | equivalent | pass |
 | `kg_clear_tree` (26 copies) | 52 | +1,058.8 | +1,152.7 | +54.5 | +55.3 | 0 | equivalent | pass |
 | `kg_acq_control_path` | 13,108 | +351.0 | +478.7 | +22.2 | +15.7 | 0 | equivalent | pass |
@@ -171,6 +173,11 @@ hold by 2.2 ps at the fast corner.
   samples and aligned to the blocks therefore takes two jobs per block. The
   occupancy rows do not run such channels, so the engine load of many of
   them was reasoned, not measured.
+  No engine unit row sends a TIC on a held-back sample, and the scheduler
+  unit rows do not restart exactly between the job that ends such an epoch
+  and the next. The top-level rows `top_epoch_end_restart`,
+  `top_epoch_end_overrun` and `top_epoch_end_loop` restart or overrun
+  around such epochs at random.
 - The command queue takes a channel as idle two cycles after the
   scheduler queues its stop record, so a push in those two cycles still
   finds it active. Firmware cannot have read the record by then, because
@@ -199,20 +206,15 @@ hold by 2.2 ps at the fast corner.
   `kg_sched_dispatch`, so a rename there breaks the coverage build. Coverage
   runs 11 short top rows; the other top rows, the further parameter sets and
   the model rows are not counted. The loop proof is bounded at depth 112.
-- `make synth` of the whole top (981,489 cells) is constrained with a
+- `make synth` of the whole top (987,212 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  layout estimate then meets 575 MHz by 154 ps, but the netlist as written
-  misses it by 10.5 ps on the replica window's data code count
-  (`count_four_q`), followed by the loop's multipliers (+27 ps). The
-  replica window's RTL is the same as in the run before, which met as
-  written by 12.0 ps on the same window's pilot count. Only the command
-  queue and the scheduler changed, so the miss is a variation of
-  synthesis, and the path is not fixed in this tree. The unit
-  constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`) carry
-  no such margin, and their units were not synthesized alone on this tree
-  apart from `make pnr`. Results of nearly the same RTL have moved by 100
-  to 200 ps between runs, so these margins are not stable.
+  layout estimate meets 575 MHz by 179 ps, and the netlist as written by
+  23.6 ps, on the replica window's data room count (`count_room_q`). The
+  unit constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`)
+  carry no such margin, and their units were not synthesized alone on this
+  tree apart from `make pnr`. Results of nearly the same RTL have moved by
+  100 to 200 ps between runs, so these margins are not stable.
   The acquisition engine, the mitigation (restart to 1,071 endpoints), the
   loop, the scheduler and the time unit take their clears through
   registered trees (`kg_clear_tree`). The acquisition's job sequencer takes
