@@ -107,7 +107,7 @@ that produced it.
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
 | Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +179 ps (987,212 cells): +29 ps beyond the 150 ps setup margin of the constraints, on the engine's job preparation | `make synth` |
 | Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +23.6 ps, that is -126.4 ps against the period less the 150 ps setup margin, on the replica window's data room count | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (773,273 cells) | `make gates` |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,058 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
