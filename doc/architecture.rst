@@ -344,8 +344,9 @@ table.
 A channel is tied to one sub-band and moves through that sub-band's blocks
 in order. Its context holds its next sample, whose block is its next block
 and from which lanes are enabled. That sample is the first of the block,
-except for the start sample and the last sample of a block that a job held
-back (section 4.3), which the next job on the same block correlates. The
+except for the start sample and the last sample of a START block that its
+job held back (section 4.3), which the next job on the same block
+correlates. The
 scheduler marks a
 channel ready when it is active, its next block is complete, its staged
 update is ready (including any slew position), no loop update is pending for
@@ -464,17 +465,22 @@ and at the end of the block when the epoch ends on its last sample.
 
 An epoch that ends on the last sample of a block is dumped by that block's
 job, which applies the staged update of the next epoch there, so the position
-saved names the next epoch with no sample of it. The scheduler reports that
-stage applied only at the channel's next write-back, and stages the epoch
-after it then, so a command for that later epoch stays open to pushes until
-the epoch's first sample has been correlated. The next job therefore has no
-stage for the end of its epoch, and the dispatch gives it no loop update,
-which stays in the loop stage for the job that closes the epoch. A START job
-has the same limit. When the epoch of such a job ends on the last sample of
-its block, the job stops before that sample, and the next job on the same
-block correlates it and closes the epoch with the staged update. The
-scheduler adds one to the lag of such a channel at the write-back, because
-its next block is the one it has just read.
+saved names the next epoch with no sample of it. The scheduler does not
+report that stage applied at the write-back, because the stage after it
+must stay open to pushes until the channel's next block is complete. When
+the pick finds such a channel's next block complete and intact, the
+scheduler sends the deferred report to the command queue instead of a
+dispatch, and the channel waits for the answer, which holds the stage of
+the epoch after. The next dispatch then carries that stage and the loop
+update of the same epoch, so the next job can close its epoch on the block's
+last sample as well, and every block of the channel is read by one job.
+
+A START job carries the stage of the start epoch and cannot also carry the
+next one. When the start epoch ends on the last sample of the START block,
+the job stops before that sample, and the next job on the same block
+correlates it and closes the epoch. The scheduler adds one to the lag of
+such a channel at the write-back, because its next block is the one it has
+just read. This costs one job on the START block only.
 
 A slew is applied by the second pass like the other fields of the
 update. Its lanes read the slewed replica window (section 4.4), and the

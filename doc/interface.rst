@@ -1216,7 +1216,10 @@ following table.
 
 Let ``c`` be the epoch of the newest sample the channel had correlated when
 the push completed (its write response), or ``e0 - 1`` before its first
-sample. A command that names an epoch of at
+sample. The samples of a complete block count as correlated from the time
+the channel has correlated every earlier sample of its own, so once the
+block after the last one a channel has read is complete, ``c`` can be the
+epoch of that block's last sample. A command that names an epoch of at
 least ``c + 2`` is never late. A command that names ``c`` or ``c + 1`` is
 either applied or late, and which one is not specified. A command that names
 an epoch below ``c`` is late. Because the order check rejects decreasing
