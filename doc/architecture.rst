@@ -259,8 +259,11 @@ slot ``(B_b + 1) mod 8``, which held block ``B_b - 7``, so the intact blocks
 are ``B_b - 6`` to ``B_b``.
 
 Each slot carries the index of the block it holds, and the tag changes with
-the first word of a new block. A reader checks the tag of its slot at the end
-of a block read, which detects a slot that was overwritten during the read.
+the first word of a new block. An engine checks every word it reads against
+the block the writer has reached, and files a failed check before the word
+is correlated, so a dump never holds an overwritten sample. The job then
+ends with OVERRUN, and only a dump of an epoch that ended before that word
+is kept.
 
 Each engine has a private copy of the three rings (3,072 words) in one
 single-port RAM. The writer broadcasts each completed word to all copies in
@@ -474,6 +477,10 @@ dispatch, and the channel waits for the answer, which holds the stage of
 the epoch after. The next dispatch then carries that stage and the loop
 update of the same epoch, so the next job can close its epoch on the block's
 last sample as well, and every block of the channel is read by one job.
+The pick treats such a channel like any ready one, and the answer clears its
+outstanding flag as for any stage request. A stage that stops the channel is
+not deferred: the job ends with the stop, and the stop sequence reports the
+stage with it.
 
 A START job carries the stage of the start epoch and cannot also carry the
 next one. When the start epoch ends on the last sample of the START block,

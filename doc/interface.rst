@@ -1031,7 +1031,10 @@ sample without dumps.
 
 When a channel stops for any reason, each command still queued for it is
 retired with the status STOPPED, in queue order, after its channel-stop
-record. The channel is idle once that record has been queued, so a command
+record. A channel stopped with OVERRUN or TIMEBASE on the first sample of an
+epoch, before any sample of it was correlated, can have that epoch's
+commands applied already. Each of them comes back APPLIED before the
+channel-stop record or STOPPED after it, which is not specified. The channel is idle once that record has been queued, so a command
 pushed for it from then on meets the entry checks of an idle channel at
 once, while those STOPPED records may still be waiting. The status record of
 a command that fails an entry check is formed at its push and can precede
@@ -3756,6 +3759,11 @@ table.
    * - A timebase restart with a START pushed but not yet applied
      - APPLIED before the channel-stop record or STOPPED after it. Which is
        not specified (section 3.3).
+   * - OVERRUN or TIMEBASE stop on the first sample of an epoch, with no
+       sample of it correlated
+     - Commands naming that epoch come back APPLIED before the
+       channel-stop record or STOPPED after it. Which is not specified
+       (section 4.10).
    * - Channel-window write to an active channel
      - SLVERR, nothing written
    * - Code-memory load into words an active channel uses
