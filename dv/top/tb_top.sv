@@ -337,6 +337,7 @@ module tb_top;
   `include "top_meet_ring_queue.svh"
   `include "top_start_after_stop.svh"
   `include "top_push_after_stop.svh"
+  `include "top_start_first_block.svh"
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
@@ -427,6 +428,7 @@ module tb_top;
       "top_meet_ring_queue": test_meet_ring_queue();
       "top_start_after_stop": test_start_after_stop();
       "top_push_after_stop": test_push_after_stop();
+      "top_start_first_block": test_start_first_block();
       "top_resets_channels": test_resets_channels();
       "top_time_tic_common": test_time_tic_common();
       "top_time_tic_late_start": test_time_tic_start_stop(1'b0);
