@@ -315,6 +315,7 @@ module tb_top;
   `include "top_acq_resets.svh"
   `include "top_acq_handover.svh"
   `include "top_acq_occupancy.svh"
+  `include "top_occupancy_aligned.svh"
   `include "top_acq_abort_rerun.svh"
   `include "top_acq_ring_hold.svh"
   `include "top_acq_hold_abort.svh"
@@ -405,6 +406,8 @@ module tb_top;
       "top_acq_resets": test_acq_resets();
       "top_acq_handover": test_acq_handover();
       "top_acq_occupancy": test_acq_occupancy();
+      "top_occupancy_aligned": test_occupancy_aligned(1'b0);
+      "top_occupancy_aligned_acq": test_occupancy_aligned(1'b1);
       "top_acq_abort_rerun": test_acq_abort_rerun();
       "top_acq_ring_hold": test_acq_ring_hold();
       "top_acq_hold_abort": test_acq_hold_abort();
