@@ -1414,6 +1414,24 @@ int kgm_chan_push(int channel, int opcode, int argument, int tag,
     return 0;
 }
 
+/* Marks a command's reported outcome in the checkpoints as well, so that a
+ * rollback keeps it */
+static void confirm_checkpoints(channel_t *ch, unsigned long long serial, int decision)
+{
+    int position;
+    int k;
+
+    for (position = 0; position < ch->checkpoint_count; position++) {
+        run_t *pre = &checkpoint_at(ch, position)->pre;
+        for (k = 0; k < pre->queue_count; k++) {
+            if (pre->queue[k].serial == serial) {
+                pre->queue[k].decision = decision;
+                pre->queue[k].confirmed = 1;
+            }
+        }
+    }
+}
+
 static int settle(channel_t *ch, command_t *c, int applied)
 {
     int want = c->decision == DECISION_APPLY;
@@ -1432,7 +1450,6 @@ void kgm_chan_resolve(int channel, int tag, int applied)
     channel_t *ch = channel_get(channel);
     run_t *run;
     int i;
-    int position;
 
     if (!ch)
         return;
@@ -1445,16 +1462,7 @@ void kgm_chan_resolve(int channel, int tag, int applied)
             continue;
         c->decision = applied ? DECISION_APPLY : DECISION_LATE;
         c->confirmed = 1;
-        for (position = 0; position < ch->checkpoint_count; position++) {
-            run_t *pre = &checkpoint_at(ch, position)->pre;
-            int k;
-            for (k = 0; k < pre->queue_count; k++) {
-                if (pre->queue[k].serial == c->serial) {
-                    pre->queue[k].decision = c->decision;
-                    pre->queue[k].confirmed = 1;
-                }
-            }
-        }
+        confirm_checkpoints(ch, c->serial, c->decision);
         channel_run(ch, ~0ULL);
         return;
     }
@@ -1463,6 +1471,7 @@ void kgm_chan_resolve(int channel, int tag, int applied)
         command_t *c = &run->queue[i];
         if ((int)c->tag == tag && !c->confirmed) {
             settle(ch, c, applied);
+            confirm_checkpoints(ch, c->serial, c->decision);
             return;
         }
     }
@@ -1474,6 +1483,8 @@ void kgm_chan_resolve(int channel, int tag, int applied)
         if ((int)entry->tag != tag || entry->confirmed || entry->status == KGC_STATUS_STOPPED)
             continue;
         entry->confirmed = 1;
+        confirm_checkpoints(ch, entry->serial,
+                            entry->status == KGC_STATUS_APPLIED ? DECISION_APPLY : DECISION_LATE);
         if ((entry->status == KGC_STATUS_APPLIED) != (applied != 0)) {
             model_error(entry->status == KGC_STATUS_APPLIED
                             ? "hardware found late a command the model applied"
@@ -1698,6 +1709,28 @@ void kgm_chan_prompt_double(int channel, double *i, double *q)
  * Stops reported by the hardware
  * ========================================================================== */
 
+/* A channel that stops at the first sample of an epoch may already have
+ * begun it, because the samples it correlated into the epoch in progress are
+ * discarded. The commands of that epoch whose APPLIED or LATE status the
+ * hardware reported before its stop record keep that outcome. */
+static void retire_reported(channel_t *ch, uint32_t epoch)
+{
+    run_t *run = &ch->run;
+    int keep = 0;
+    int i;
+
+    for (i = 0; i < run->queue_count; i++) {
+        command_t c = run->queue[i];
+        if (c.epoch != epoch || !c.confirmed || c.opcode == KGC_CMD_STOP) {
+            run->queue[keep++] = c;
+            continue;
+        }
+        emit_status(ch, &c, c.decision == DECISION_APPLY ? KGC_STATUS_APPLIED : KGC_STATUS_LATE,
+                    1, ch->band);
+    }
+    run->queue_count = keep;
+}
+
 void kgm_chan_stop(int channel, int reason, unsigned long long next_index)
 {
     channel_t *ch = channel_get(channel);
@@ -1755,6 +1788,8 @@ void kgm_chan_stop(int channel, int reason, unsigned long long next_index)
         emit_dump(ch, &run->ended);
         run->dump_pending = 0;
     }
+    if (run->boundary)
+        retire_reported(ch, run->phase.epoch);
     stop_channel(ch, reason, run->phase.epoch, next_index);
 }
 

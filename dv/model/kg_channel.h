@@ -177,7 +177,9 @@ void kgm_chan_prompt_double(int channel, double *i, double *q);
 /* Stop with OVERRUN or TIMEBASE as the hardware reported it, with the
  * index of the channel's next uncorrelated sample from its channel-stop
  * record. Epochs that ended before that sample are dumped, the epoch in
- * progress is not, and the queued commands are retired with STOPPED. */
+ * progress is not, and the queued commands are retired with STOPPED. When
+ * the epoch in progress begins at that sample, its commands whose APPLIED or
+ * LATE outcome was reported before the stop keep that outcome. */
 void kgm_chan_stop(int channel, int reason, unsigned long long next_index);
 
 /* ==========================================================================
