@@ -340,6 +340,7 @@ module tb_top;
   `include "top_resets_channels.svh"
   `include "top_loop_common.svh"
   `include "top_loop_code_carry.svh"
+  `include "top_aligned_commands.svh"
   `include "top_time_common.svh"
   `include "top_time_tic_common.svh"
   `include "top_time_tic_start_stop.svh"
@@ -433,6 +434,7 @@ module tb_top;
       "top_time_tic_stop_pending": test_time_tic_start_stop(1'b1);
       "top_time_tic_refused_start": test_time_tic_refused_start();
       "top_loop_code_carry": test_loop_code_carry();
+      "top_aligned_commands": test_aligned_commands();
       "top_time_tic_periodic": test_time_tic_periodic();
       "top_time_tic_closed": test_time_tic_closed();
       "top_time_tic_overrun": test_time_tic_overrun();
