@@ -412,13 +412,13 @@ static int ends_epoch(const channel_t *c) {
 }
 
 /* Process samples up to (not including) end; returns the records waiting.
-   A run that begins its epoch (at the start sample, or with no sample of
-   the epoch yet) leaves out the last sample of its block when the epoch
-   ends on it, so that the next run ends that epoch with the commands of its
-   successor. */
+   A run from the start sample leaves out the last sample of its block when
+   the start epoch ends on it, because it holds only the start epoch's
+   commands, and the next run ends that epoch with those of its successor.
+   Any other run ends an epoch on its block's last sample itself. */
 int cref_run(int ch, long long end) {
   channel_t *c = &channels[ch];
-  int fresh = c->next == c->start || c->count == 0;
+  int start_run = c->next == c->start;
   c->boundary_seen = 0;
   c->update_used = 0;
   c->tic_latched = 0;
@@ -437,7 +437,7 @@ int cref_run(int ch, long long end) {
       apply(c, &m, 1);
     }
 
-    if (fresh && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
+    if (start_run && n == end - 1 && end % BLOCK_SAMPLES == 0 && ends_epoch(c)) break;
 
     if (c->tic_valid && c->tic == n) {
       write_tic(c, ch);

@@ -174,6 +174,11 @@ module tb_corr;
   // job's block
   bit whole_start = 1'b0;
 
+  // Modes whose epochs are 1,024 samples and start on a block's first sample
+  function automatic bit aligned_mode();
+    return (mode == "block_end") || (mode == "block_run") || (mode == "block_cost");
+  endfunction
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= 200) $error("%0d: %s", cycle, message);
@@ -287,6 +292,7 @@ module tb_corr;
   int          channel_count;
   longint      next_block              [      CHANNELS];
   longint      last_block              [      CHANNELS];
+  longint      start_block             [      CHANNELS];
   bit          first_job               [      CHANNELS];
   bit          finished                [      CHANNELS];
   bit          held                    [      CHANNELS];
@@ -312,6 +318,12 @@ module tb_corr;
   int          block_end_epochs = 0;
   int          block_end_stops = 0;
   int          held_starts = 0;
+  int          late_block_jobs = 0;
+  int          late_block_ends = 0;
+  int          late_block_stops = 0;
+  int          late_block_slews = 0;
+  int          late_block_rates = 0;
+  int          late_block_taps = 0;
   int          start_slews = 0;
   int          stop_slews = 0;
   int          tic_slews = 0;
@@ -400,7 +412,7 @@ module tb_corr;
                                     input longint base_block, input bit block_end);
     int length, periods, min_epoch, modulation, data_enable, pilot_ls, data_ls;
     longint n0;
-    int e0, period, chip, secondary;
+    int e0, period, chip, secondary, shift;
     int unsigned code_rate, max_rate, fraction;
     int taps[4];
 
@@ -503,7 +515,7 @@ module tb_corr;
       chip      = 0;
       code_rate = max_rate;
       fraction  = $urandom_range(0, 32'h7FFF_FFFF);
-      if (whole_start && $urandom_range(0, 1) == 0) fraction = 0;
+      if ((whole_start && $urandom_range(0, 1) == 0) || mode == "block_cost") fraction = 0;
     end
     if (slew_case == "start" && $urandom_range(0, 2) == 0) fraction = 0;
     for (int tap = 0; tap < 4; tap++) taps[tap] = random_range(-2048, 2048);
@@ -536,6 +548,12 @@ module tb_corr;
             cref_command(ch, epoch + random_range(0, 1), CMD_STOP, 0);
           end
         end
+      end else if (mode == "block_run" && epoch > e0 && $urandom_range(0, 5) == 0) begin
+        // Whole epochs keep every epoch end on a block end
+        int epochs;
+        epochs = random_range(1, 3);
+        if ($urandom_range(0, 1) == 0) epochs = -epochs;
+        cref_command(ch, epoch, CMD_SLEW, longint'(256 * length * periods * epochs));
       end else if (!block_end && $urandom_range(0, 3) == 0) begin
         int span, value;
         span = 2 * periods * length * 256;
@@ -551,13 +569,26 @@ module tb_corr;
         cref_command(ch, epoch, CMD_SLEW, longint'(value));
       end
     end
-    if ($urandom_range(0, 3) == 0 && ch != overrun_channel) begin
+    if (mode == "block_run") begin
+      if (!ch[0] || $urandom_range(0, 1) == 0)
+        cref_command(ch, e0 + random_range(8, 30), CMD_STOP, 0);
+    end else if (mode == "block_cost") begin
+      // Epoch e0 + 4 lasts two blocks, the slew of e0 + 7 moves the ends to
+      // the middle of a block and that of e0 + 12 moves them back. Both
+      // slews lengthen their epochs. Channels 0 and 1 end mid-block on lane
+      // 0 (offset 512), the others on lane 6 (offset 510).
+      shift = (ch < 2) ? 0 : 1;
+      cref_command(ch, e0 + 4, CMD_CODE_RATE, longint'(max_rate / 2));
+      cref_command(ch, e0 + 5, CMD_CODE_RATE, longint'(max_rate));
+      cref_command(ch, e0 + 7, CMD_SLEW, longint'(256 * (length / 2 + shift)));
+      cref_command(ch, e0 + 12, CMD_SLEW, longint'(256 * (length / 2 - shift)));
+    end else if ($urandom_range(0, 3) == 0 && ch != overrun_channel) begin
       cref_command(ch, e0 + random_range(0, 12), CMD_STOP, 0);
     end
 
     tic_sample[ch]  = n0 + random_range(0, 6 * BLOCK_SAMPLES);
     tic_pending[ch] = ($urandom_range(0, 1) == 0) && (slew_case != "tic") &&
-        (ch != overrun_channel);
+        (ch != overrun_channel) && (mode != "block_cost");
     if (tic_edges) begin
       tic_sample[ch] = (n0 / BLOCK_SAMPLES + random_range(1, 3)) * BLOCK_SAMPLES +
           tic_edge_count % LANES_PER_WORD;
@@ -569,7 +600,12 @@ module tb_corr;
     if (tic_pending[ch]) cref_tic(ch, tic_sample[ch]);
 
     next_block[ch]  = n0 / BLOCK_SAMPLES;
-    last_block[ch]  = next_block[ch] + random_range(4, 10);
+    start_block[ch] = next_block[ch];
+    case (mode)
+      "block_run": last_block[ch] = next_block[ch] + random_range(32, 48);
+      "block_cost": last_block[ch] = next_block[ch] + 24;
+      default: last_block[ch] = next_block[ch] + random_range(4, 10);
+    endcase
     first_job[ch]   = 1'b1;
     finished[ch]    = 1'b0;
     held[ch]        = 1'b0;
@@ -648,9 +684,20 @@ module tb_corr;
 
   int pick = 0;
   int dispatch_gap = 0;
+
+  // Kinds of block for the block cost
+  localparam int BLOCK_PLAIN = 0;
+  localparam int BLOCK_MIDDLE = 1;
+  localparam int BLOCK_LAST = 2;
+  localparam int BLOCK_KINDS = 3;
+
   bit offered_end;
   bit offered_slew;
   bit offered_other;
+  longint offered_key;
+  int offered_kind;
+  bit offered_excluded;
+  bit offered_slewed;
 
   initial begin
     dispatch.valid = 1'b0;
@@ -681,10 +728,9 @@ module tb_corr;
           ch = (pick + step) % channel_count;
           if (finished[ch] && !held[ch] && (restarts_left[ch] > 0) && (ch != overrun_channel)) begin
             restarts_left[ch]--;
-            configure(ch, int'(cfg[ch].band), split_memory, cfg[ch].pilot.memory,
-                      cfg[ch].data.memory,
-                      (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band],
-                      mode == "block_end");
+            configure(
+                ch, int'(cfg[ch].band), split_memory, cfg[ch].pilot.memory, cfg[ch].data.memory,
+                (ring_writing[cfg[ch].band] < 1) ? 1 : ring_writing[cfg[ch].band], aligned_mode());
           end
           if (!finished[ch] && !held[ch]) begin
             int unsigned state_words [ STATE_WORDS];
@@ -777,16 +823,45 @@ module tb_corr;
             if (flags[1] && update_valid != 0 && (update_words[0] != 0 || update_words[2] != 0))
               rate_boundaries++;
 
-            // Epoch ends on the last sample of the block, and jobs that begin
-            // their epoch and leave that sample to the next job
+            // Epoch ends on the last sample of the block, and START jobs that
+            // leave that sample to the next job
             if (flags[0] && (expected_state[ch][0] % BLOCK_SAMPLES == 0) && (expected_state[ch][33] == 0))
             begin
               block_end_epochs++;
               if (flags[2]) block_end_stops++;
             end
-            if ((first_job[ch] || state.sample_count == 0) && !flags[2] &&
-                (expected_state[ch][0] % BLOCK_SAMPLES != 0))
+            if (first_job[ch] && !flags[2] && (expected_state[ch][0] % BLOCK_SAMPLES != 0))
               held_starts++;
+
+            // After the START block every job of a block-aligned run closes
+            // its epoch on the block's last sample with the next epoch's update
+            if (mode == "block_run" && block > start_block[ch]) begin
+              late_block_jobs++;
+              if (flags[0] && (expected_state[ch][0] % BLOCK_SAMPLES == 0) &&
+                  (expected_state[ch][33] == 0)) begin
+                late_block_ends++;
+              end else begin
+                fail($sformatf(
+                     "channel %0d block %0d: the reference ends no epoch on its last sample",
+                     ch,
+                     block
+                     ));
+              end
+              if (flags[2]) late_block_stops++;
+              if (flags[1] && update_valid != 0) begin
+                if (update_words[7] != 0) late_block_slews++;
+                if (update_words[0] != 0 || update_words[2] != 0) late_block_rates++;
+                if (update_words[4] != 0) late_block_taps++;
+              end
+            end
+
+            // Class of the job for the block cost
+            offered_key <= longint'(ch) * (longint'(1) << 40) + block;
+            offered_kind <= !flags[0] ? BLOCK_PLAIN :
+                ((expected_state[ch][0] % BLOCK_SAMPLES == 0) && (expected_state[ch][33] == 0)) ?
+                BLOCK_LAST : BLOCK_MIDDLE;
+            offered_excluded <= first_job[ch] || (block == start_block[ch]) || flags[2] || flags[3];
+            offered_slewed <= flags[1] && update_valid != 0 && update_words[7] != 0;
 
             offered_end <= flags[0] != 0;
             offered_slew  <= flags[0] != 0 && !first_job[ch] && update_valid != 0 &&
@@ -1137,6 +1212,136 @@ module tb_corr;
   end
 
   // ==========================================================================
+  // Block cost
+  // ==========================================================================
+
+  // Sequencer cycles from the take of each job to its end pass, summed over
+  // the jobs that read one block of one channel. A block whose epoch ends
+  // on its last sample is compared with the same channel's blocks without an
+  // epoch end and with one in the middle.
+  longint cost_key      [2];
+  longint take_cycle    [2];
+  int     block_cycles  [longint];
+  int     block_jobs    [longint];
+  int     block_kind    [longint];
+  bit     block_excluded[longint];
+  bit     block_slewed  [longint];
+
+  always @(posedge clk) begin
+    if (rst_n && !timebase.restart) begin
+      if (dispatch.valid && dispatch.ready) begin
+        cost_key[dut.take_slot_q] = offered_key;
+        if (!block_jobs.exists(offered_key)) begin
+          block_cycles[offered_key]   = 0;
+          block_jobs[offered_key]     = 0;
+          block_kind[offered_key]     = BLOCK_PLAIN;
+          block_excluded[offered_key] = 1'b0;
+          block_slewed[offered_key]   = 1'b0;
+        end
+        block_jobs[offered_key]++;
+        if (offered_kind > block_kind[offered_key]) block_kind[offered_key] = offered_kind;
+        block_excluded[offered_key] |= offered_excluded;
+        block_slewed[offered_key] |= offered_slewed;
+      end
+      if (dut.sequencer.run_take) take_cycle[dut.sequencer.run_slot_q] = cycle;
+      if (dut.sequencer.run_finish) begin
+        block_cycles[cost_key[dut.sequencer.run_slot_q]] +=
+            int'(cycle - take_cycle[dut.sequencer.run_slot_q]) + 1;
+      end
+    end
+  end
+
+  // Counts, extremes and totals by channel, slew and kind
+  int cost_count [CHANNELS][2][BLOCK_KINDS];
+  int cost_min   [CHANNELS][2][BLOCK_KINDS];
+  int cost_max   [CHANNELS][2][BLOCK_KINDS];
+  int cost_total [CHANNELS][2][BLOCK_KINDS];
+  int shared_blocks = 0;
+
+  function automatic void block_cost_report();
+    string kind_name[BLOCK_KINDS] = '{"no epoch end", "end mid-block", "end on the last sample"};
+    foreach (cost_count[ch, slewed, kind]) begin
+      cost_count[ch][slewed][kind] = 0;
+      cost_min[ch][slewed][kind]   = 0;
+      cost_max[ch][slewed][kind]   = 0;
+      cost_total[ch][slewed][kind] = 0;
+    end
+    foreach (block_jobs[key]) begin
+      int ch, slewed, kind, cycles;
+      ch = int'(key >> 40);
+      if (block_jobs[key] > 1 && !block_excluded[key]) shared_blocks++;
+      if (block_excluded[key]) continue;
+      slewed = int'(block_slewed[key]);
+      kind   = block_kind[key];
+      cycles = block_cycles[key];
+      if (cost_count[ch][slewed][kind] == 0 || cycles < cost_min[ch][slewed][kind])
+        cost_min[ch][slewed][kind] = cycles;
+      if (cycles > cost_max[ch][slewed][kind]) cost_max[ch][slewed][kind] = cycles;
+      cost_count[ch][slewed][kind]++;
+      cost_total[ch][slewed][kind] += cycles;
+    end
+    $display("tb_corr: %0d blocks after a START block read by more than one job", shared_blocks);
+    if (shared_blocks != 0) fail("a block after the START block was read by more than one job");
+    for (int ch = 0; ch < channel_count; ch++) begin
+      for (int slewed = 0; slewed < 2; slewed++) begin
+        for (int kind = 0; kind < BLOCK_KINDS; kind++) begin
+          if (cost_count[ch][slewed][kind] == 0) continue;
+          $display("tb_corr: channel %0d, %s%s: %0d blocks, %0d to %0d cycles, mean %0.2f", ch,
+                   kind_name[kind], slewed ? " with slew" : "", cost_count[ch][slewed][kind],
+                   cost_min[ch][slewed][kind], cost_max[ch][slewed][kind],
+                   real'(cost_total[ch][slewed][kind]) / cost_count[ch][slewed][kind]);
+        end
+      end
+    end
+  endfunction
+
+  // Extra cycles of the blocks of one kind over the channel's cheapest
+  // block without an epoch end, and over its dearest block with one in the
+  // middle
+  function automatic void block_cost_check();
+    for (int ch = 0; ch < channel_count; ch++) begin
+      int plain, middle, last;
+      if (cost_count[ch][0][BLOCK_PLAIN] < 2 || cost_count[ch][0][BLOCK_MIDDLE] < 3 ||
+          cost_count[ch][0][BLOCK_LAST] < 10) begin
+        fail($sformatf(
+             "channel %0d: too few blocks measured (%0d, %0d, %0d)",
+             ch,
+             cost_count[ch][0][BLOCK_PLAIN],
+             cost_count[ch][0][BLOCK_MIDDLE],
+             cost_count[ch][0][BLOCK_LAST]
+             ));
+        continue;
+      end
+      plain  = cost_min[ch][0][BLOCK_PLAIN];
+      middle = cost_max[ch][0][BLOCK_MIDDLE];
+      last   = cost_max[ch][0][BLOCK_LAST];
+      $display(
+          "tb_corr: channel %0d extra cycles per epoch end: %0d mid-block, %0d on the last sample, %0d over mid-block",
+          ch, middle - plain, last - plain, last - middle);
+      if (middle - plain > 1)
+        fail($sformatf("channel %0d: a mid-block epoch end cost %0d cycles", ch, middle - plain));
+      if (last - plain > 1)
+        fail($sformatf(
+             "channel %0d: an epoch end on a block's last sample cost %0d cycles", ch, last - plain
+             ));
+      if (last - middle > 1)
+        fail($sformatf(
+             "channel %0d: an epoch end on a block's last sample cost %0d cycles more than one mid-block",
+             ch,
+             last - middle
+             ));
+      for (int kind = BLOCK_MIDDLE; kind < BLOCK_KINDS; kind++) begin
+        if (cost_count[ch][1][kind] > 0 && cost_max[ch][1][kind] - plain > 1)
+          fail($sformatf(
+               "channel %0d: an epoch end with slew cost %0d cycles",
+               ch,
+               cost_max[ch][1][kind] - plain
+               ));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -1164,7 +1369,8 @@ module tb_corr;
 
     channel_count = CHANNELS;
     foreach (restarts_left[ch])
-    restarts_left[ch] = (mode == "throughput") ? 0 : ((mode == "split" || tic_edges) ? 8 : 3);
+    restarts_left[ch] = (mode == "throughput") ? 0 : ((mode == "split" || tic_edges) ? 8 :
+        ((mode == "block_run") ? 1 : ((mode == "block_cost") ? 2 : 3)));
     case (mode)
       "throughput": begin
         stall_percent = 0;
@@ -1191,6 +1397,14 @@ module tb_corr;
                   1'b0);
       end
       "block_end": begin
+        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b1);
+      end
+      // Channels 2 and 3 read their pilot code from the code memory
+      "block_run": begin
+        for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, ch[1], ch == 3, 1, 1'b1);
+      end
+      "block_cost": begin
+        stall_percent = 0;
         for (int ch = 0; ch < CHANNELS; ch++) configure(ch, BAND_L5, 1'b0, 1'b0, 1'b0, 1, 1'b1);
       end
       "restart": begin
@@ -1256,8 +1470,21 @@ module tb_corr;
     $display(
         "tb_corr: %0d epoch ends on a block's last sample (%0d with a stop), %0d jobs held back one sample",
         block_end_epochs, block_end_stops, held_starts);
-    if (mode == "block_end" && block_end_epochs == 0)
+    if (aligned_mode() && block_end_epochs == 0)
       fail("no epoch end on a block's last sample in its own job");
+    if (mode == "block_run") begin
+      $display(
+          "tb_corr: %0d jobs after a START block, %0d closing their epoch at the block end (%0d with a stop, %0d a slew, %0d a rate, %0d tap offsets)",
+          late_block_jobs, late_block_ends, late_block_stops, late_block_slews, late_block_rates,
+          late_block_taps);
+      if (late_block_jobs < 100)
+        fail($sformatf("only %0d jobs after a START block", late_block_jobs));
+      if (late_block_stops == 0 || late_block_slews == 0 || late_block_rates == 0 ||
+          late_block_taps == 0)
+        fail("no stop, slew, rate or tap update at a block end");
+    end
+    if (mode == "block_run" || mode == "block_cost") block_cost_report();
+    if (mode == "block_cost") block_cost_check();
     if (whole_start && held_starts == 0) fail("no job held back one sample");
     $display("tb_corr: epoch ends per lane %p, starts per lane %p, TIC per lane %p",
              boundary_lanes, start_lanes, tic_lanes);
