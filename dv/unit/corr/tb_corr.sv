@@ -324,6 +324,8 @@ module tb_corr;
   int          late_block_slews = 0;
   int          late_block_rates = 0;
   int          late_block_taps = 0;
+  int          tic_held_samples = 0;
+  int          tic_last_samples = 0;
   int          start_slews = 0;
   int          stop_slews = 0;
   int          tic_slews = 0;
@@ -597,6 +599,13 @@ module tb_corr;
       tic_pending[ch] = 1'b1;
       tic_edge_count++;
     end
+    if (mode == "block_run") begin
+      // On the last sample of the START block, which its START job holds
+      // back, on channels 0 and 2, and of one of the next three blocks on
+      // the others
+      tic_sample[ch]  = (n0 / BLOCK_SAMPLES + (ch[0] ? random_range(2, 4) : 1)) * BLOCK_SAMPLES - 1;
+      tic_pending[ch] = 1'b1;
+    end
     if (tic_pending[ch]) cref_tic(ch, tic_sample[ch]);
 
     next_block[ch]  = n0 / BLOCK_SAMPLES;
@@ -797,6 +806,10 @@ module tb_corr;
             if (flags[3]) begin
               tic_pending[ch] = 1'b0;
               tic_lanes[tic_sample[ch]%8]++;
+              if (tic_sample[ch] % BLOCK_SAMPLES == BLOCK_SAMPLES - 1) begin
+                if (block == start_block[ch]) tic_held_samples++;
+                else tic_last_samples++;
+              end
             end
             slew_seen[ch] = 1'b0;
             if (flags[1] && update_valid != 0 && update_words[7] != 0) begin
@@ -1482,6 +1495,11 @@ module tb_corr;
       if (late_block_stops == 0 || late_block_slews == 0 || late_block_rates == 0 ||
           late_block_taps == 0)
         fail("no stop, slew, rate or tap update at a block end");
+      $display(
+          "tb_corr: %0d TICs on a START job's held-back sample, %0d on a later block's last sample",
+          tic_held_samples, tic_last_samples);
+      if (tic_held_samples == 0 || tic_last_samples == 0)
+        fail("no TIC on a held-back sample or on a later block's last sample");
     end
     if (mode == "block_run" || mode == "block_cost") block_cost_report();
     if (mode == "block_cost") block_cost_check();
