@@ -139,13 +139,14 @@ module kg_sched_flags
   // ==========================================================================
 
   // Worked out continuously from the sequencer's start sample, which is
-  // steady for hundreds of cycles before the channel becomes active. A block
-  // completion in the two cycles behind the newest index taken is added.
-  // The three parts of the distance are subtracted side by side, those
-  // above the lowest with and without a borrow, and only the flags that the
-  // saturation needs are registered. The borrows pick among them a cycle
-  // later, so the lag is the saturate of the full distance without a carry
-  // chain or wide compare in the last cycle.
+  // steady for hundreds of cycles before the channel becomes active. The
+  // distance is taken from the newest index of two cycles before, and a
+  // block completion in the two cycles since is added. The three parts of
+  // the distance are subtracted side by side, those above the lowest with
+  // and without a borrow, and only the flags that the saturation needs are
+  // registered. The borrows pick among them a cycle later, so the lag is the
+  // saturate of the full distance without a carry chain or wide compare in
+  // the last cycle.
   localparam int TOP_W = BLOCK_INDEX_W - 2 * PART_W;
 
   logic [BLOCK_INDEX_W-1:0] start_newest_q;
@@ -228,7 +229,14 @@ module kg_sched_flags
   assign start_lag_base = start_in_range ? start_low_lag_q : (start_negative ? LAG_MIN : LAG_MAX);
   assign start_lag_next = start_in_range ? start_low_next_q : LAG_MIN + 1'b1;
   assign start_lag_max = start_in_range ? start_low_max_q : !start_negative;
-  assign start_lag = !(start_ring_valid_q && band_valid_any[started_band]) ? LAG_MIN :
+  // A start in the cycle of the band's first completion, or in the cycle
+  // after it, has no valid distance yet and would miss the reset of every
+  // lag to zero at that completion. It takes zero too, and the dispatch
+  // works out its real lag.
+  logic start_band_open;
+
+  assign start_band_open = band_first_any[started_band] || band_valid_any[started_band];
+  assign start_lag = !start_band_open ? LAG_MIN : !start_ring_valid_q ? '0 :
       ((start_pulse_q || complete_any[started_band]) && !start_lag_max) ? start_lag_next :
       start_lag_base;
 

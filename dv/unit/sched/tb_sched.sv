@@ -417,6 +417,8 @@ module tb_sched #(
   logic                                          resume_valid               [NUM_CHANNELS];
   logic           [     31:0]                    resume_epoch               [NUM_CHANNELS];
   logic           [     63:0]                    resume_sample              [NUM_CHANNELS];
+  int                                            run_dispatches             [NUM_CHANNELS];
+  longint                                        run_first_block            [NUM_CHANNELS];
 
   // Test knobs
   int                                            ready_percent = 60;
@@ -942,6 +944,7 @@ module tb_sched #(
       loop_written[channel] = 1'b0;
       applied_ahead[channel] = 1'b0;
       dump_seen[channel]    = 1'b0;
+      run_dispatches[channel] = 0;
       expect_stop[channel]  = EXPECT_NONE;
       phase[channel]        = CH_ACTIVE;
       expected_requests[channel].push_back('{STAGE_NEXT, epoch});
@@ -1229,6 +1232,8 @@ module tb_sched #(
                ));
         end
         held[channel] = 1'b1;
+        if (run_dispatches[channel] == 0) run_first_block[channel] = longint'(block);
+        run_dispatches[channel]++;
 
         if (state !== shadow[channel]) begin
           fail($sformatf(
@@ -1688,6 +1693,7 @@ module tb_sched #(
       overrun_stops[channel]    = 0;
       stop_epoch_plan[channel]  = -1;
       resume_valid[channel]     = 1'b0;
+      run_dispatches[channel]   = 0;
       expected_requests[channel].delete();
       expected_side[channel].delete();
     end
@@ -2464,6 +2470,126 @@ module tb_sched #(
              refused_band_changes);
   endtask
 
+  // Cycles of the newest start pulse and of each band's first completion,
+  // as the scheduler sees them
+  longint started_cycle = -1;
+  longint band_first_cycle[BANDS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.started) started_cycle = cycle;
+    for (int band = 0; band < BANDS; band++) begin
+      if (rst_n && dut.band_first_any[band]) band_first_cycle[band] = cycle;
+    end
+  end
+
+  // One START whose start pulse comes at the given distance from the first
+  // block completion of a new timebase, with its start sample in the first
+  // block or the one after it
+  localparam int SWEEP_SPAN = 10;
+  localparam int SWEEP_BLOCKS = 4;
+
+  task automatic start_first_trial(input int band, input words_t words, input int target,
+                                   input int later, inout int start_delay,
+                                   inout int first_delay, output int offset);
+    int channel;
+    int wait_cycles;
+    longint handshake;
+    longint first_block;
+    logic [63:0] sample;
+
+    channel = (band + 3 * (target + SWEEP_SPAN) + later) % NUM_CHANNELS;
+    timebase_restart();
+    wait_idle(50000);
+    write_config(channel, words);
+    first_block = 64'h40 + longint'(band) * 64'h1000;
+    sample = ((64'(first_block) + 64'(later)) << BLOCK_SHIFT) + 64'($urandom_range(0, 1023));
+    started_cycle = -1;
+    band_first_cycle[band] = -1;
+    engines_on = 1'b1;
+    wait_cycles = start_delay - target - first_delay;
+    if (wait_cycles < 0) wait_cycles = 0;
+    handshake = -1;
+    fork
+      start_channel(channel, sample, $urandom());
+      begin
+        do @(posedge clk); while (!(stage.start_valid && stage.start_ready));
+        handshake = cycle;
+        repeat (wait_cycles) @(posedge clk);
+        advance_band(band);
+      end
+    join
+    while (started_cycle < 0 || band_first_cycle[band] < 0) @(posedge clk);
+    offset = int'(started_cycle - band_first_cycle[band]);
+    start_delay = int'(started_cycle - handshake);
+    first_delay = int'(band_first_cycle[band] - handshake) - wait_cycles;
+
+    // The channel runs from its first block on. A staged slew can hold it
+    // for up to about 1,030 cycles.
+    repeat (SWEEP_BLOCKS) begin
+      repeat (60) @(posedge clk);
+      advance_band(band);
+    end
+    for (int wait_cycle = 0; wait_cycle < 3000; wait_cycle++) begin
+      if (run_dispatches[channel] >= SWEEP_BLOCKS + 1 - later) break;
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    engines_on = 1'b0;
+    if (run_dispatches[channel] == 0) begin
+      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d never dispatched",
+                     band, offset, channel));
+    end else if (run_first_block[channel] != first_block + later) begin
+      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d first block %0h, expected %0h",
+                     band, offset, channel, run_first_block[channel], first_block + later));
+    end else if (run_dispatches[channel] < SWEEP_BLOCKS + 1 - later) begin
+      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d ran %0d blocks of %0d",
+                     band, offset, channel, run_dispatches[channel], SWEEP_BLOCKS + 1 - later));
+    end
+    if (phase[channel] != CH_ACTIVE) begin
+      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d stopped",
+                     band, offset, channel));
+    end
+  endtask
+
+  // Start pulses swept cycle by cycle across the first completion
+  task automatic test_start_first();
+    $display("tb_sched: starts across the first block completion");
+    boundary_percent = 0;
+    for (int band = 0; band < BANDS; band++) begin
+      words_t words;
+      int start_delay;
+      int first_delay;
+      logic [2*SWEEP_SPAN:0] covered[2];
+
+      // An LFSR code whose start chip takes about 50 cycles to position
+      do begin
+        words = random_config(band, 1023, 1, LOOP_OPEN);
+        words[W_CTRL][3:2] = 2'b00;
+        words[W_START_CHIP] = 32'd800;
+      end while (!config_valid(words));
+      start_delay = 60;
+      first_delay = 2;
+      covered = '{default: '0};
+      for (int later = 0; later < 2; later++) begin
+        for (int target = -SWEEP_SPAN; target <= SWEEP_SPAN; target++) begin
+          for (int attempt = 0; attempt < 3 && !covered[later][target+SWEEP_SPAN]; attempt++) begin
+            int offset;
+            start_first_trial(band, words, target, later, start_delay, first_delay, offset);
+            if (offset >= -SWEEP_SPAN && offset <= SWEEP_SPAN) begin
+              covered[later][offset+SWEEP_SPAN] = 1'b1;
+            end
+          end
+        end
+        if (covered[later] != '1) begin
+          fail($sformatf("band %0d: start offsets %b not reached", band, ~covered[later]));
+        end
+      end
+    end
+    timebase_restart();
+    wait_idle(50000);
+    boundary_percent = 30;
+  endtask
+
   // Core reset in mid-traffic, and a window access in the first cycle after
   task automatic test_reset();
     logic [31:0] data;
@@ -2591,6 +2717,10 @@ module tb_sched #(
     if (test_name == "epoch_wrap") begin
       reset_all();
       test_epoch_wrap();
+    end
+    if (test_name == "start_first") begin
+      reset_all();
+      test_start_first();
     end
     if (test_name == "all" || test_name == "reset") begin
       reset_all();
