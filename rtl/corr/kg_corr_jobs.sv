@@ -194,15 +194,11 @@ module kg_corr_jobs
       boundary_none_q <= (boundary_samples[slot] == 12'hFFF);
     end
 
-    // An epoch that ends on the last sample of the block ends in this job,
-    // with the update of the next epoch. A job whose epoch has no sample
-    // correlated yet (a START, or after such an end) holds back that last
-    // sample instead, because the update of the next epoch is staged only
-    // once a sample of its epoch is in, and the next job on the same block
-    // then closes the epoch with it.
+    // A START job holds back the block's last sample when its epoch ends
+    // there, because its stage is that of the start epoch
     assign boundary_within = !boundary_none_q && (boundary_sum_q <= 13'(BLOCK_SAMPLES));
     assign boundary_last = (boundary_sum_q == 13'(BLOCK_SAMPLES));
-    assign start_held = (slot_start_q[slot] || (saved.sample_count == '0)) && boundary_last;
+    assign start_held = slot_start_q[slot] && boundary_last;
     assign boundary_inside_next[slot] = !start_stop[slot] && boundary_within && !start_held;
     assign job_boundary_next[slot] = BLOCK_OFFSET_W'(boundary_sum_q);
     assign stop_inside_next[slot] = boundary_inside_next[slot] && mid_update[slot] && update.stop;
