@@ -107,6 +107,7 @@ module kg_sched
   logic           [ NUM_CHANNELS-1:0]             slew_command_q;
   logic           [ NUM_CHANNELS-1:0]             slew_loop_q;
   logic           [ NUM_CHANNELS-1:0]             loop_written_q;
+  logic           [ NUM_CHANNELS-1:0]             applied_ahead_q;
   logic           [ NUM_CHANNELS-1:0][BAND_W-1:0] band_q;
   loop_mode_e     [ NUM_CHANNELS-1:0]             mode_q;
   logic           [ NUM_CHANNELS-1:0][       7:0] overrun_stops_q;
@@ -297,8 +298,10 @@ module kg_sched
   logic                                       f_dispatch;
   logic                                       f_cancel;
   logic                                       f_overrun;
+  logic                                       f_report;
   logic       [   CHANNEL_W-1:0]              f_channel;
   logic       [       LAG_W-1:0]              f_lag;
+  logic       [     EPOCH_W-1:0]              f_epoch;
   logic       [        CH_W-1:0]              f_index;
   logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_epoch;
   logic       [ NUM_ENGINES-1:0][EPOCH_W-1:0] engine_next_epoch;
@@ -329,6 +332,7 @@ module kg_sched
       .c_newest           (newest_any[c_band]),
       .c_first            (first_any[c_band]),
       .c_ring_valid       (band_valid_any[c_band]),
+      .c_applied_ahead    (applied_ahead_q[c_index]),
       .cfg_rdata          (cfg_rdata),
       .state_rdata        (state_rdata),
       .command_rdata      (command_rdata),
@@ -341,8 +345,10 @@ module kg_sched
       .f_dispatch         (f_dispatch),
       .f_cancel           (f_cancel),
       .f_overrun          (f_overrun),
+      .f_report           (f_report),
       .f_channel          (f_channel),
       .f_lag              (f_lag),
+      .f_epoch            (f_epoch),
       .dispatch           (dispatch),
       .writeback_taken    (writeback_valid & writeback_ready),
       .engine_epoch       (engine_epoch),
@@ -357,6 +363,8 @@ module kg_sched
   // ==========================================================================
 
   logic                           request_queue_ready;
+  logic                           report_valid;
+  logic                           report_grant;
 
   logic                           wb_taken;
   logic           [CHANNEL_W-1:0] wb_channel;
@@ -370,7 +378,6 @@ module kg_sched
   logic                           wb_epoch_began;
   logic           [          1:0] wb_rate_command;
   logic                           wb_applied_ahead;
-  logic           [NUM_CHANNELS-1:0] applied_ahead_q;
   logic                           wb_request;
   stage_request_e                 wb_request_kind;
   logic           [  EPOCH_W-1:0] wb_request_epoch;
@@ -381,7 +388,8 @@ module kg_sched
   ) writeback_inst (
       .clk                (clk),
       .rst_n              (rst_n),
-      .take_enable        (request_queue_ready && !control_state_write && !control_request_valid),
+      .take_enable        (request_queue_ready && !control_state_write && !control_request_valid &&
+                           !report_valid),
       .writeback          (writeback),
       .engine_epoch       (engine_epoch),
       .engine_next_epoch  (engine_next_epoch),
@@ -389,7 +397,6 @@ module kg_sched
       .engine_mode        (engine_mode),
       .channel_mode       (mode_q),
       .engine_rate_command(engine_rate_command),
-      .channel_applied_ahead(applied_ahead_q),
       .taken              (wb_taken),
       .channel            (wb_channel),
       .state              (wb_state),
@@ -424,20 +431,6 @@ module kg_sched
     end
   end
 
-  // Channels whose stage was applied at a block end and is not yet reported
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      applied_ahead_q <= '0;
-    end else begin
-      if (started) begin
-        applied_ahead_q[CH_W'(started_channel)] <= 1'b0;
-      end
-      if (wb_commit) begin
-        applied_ahead_q[wb_index] <= wb_applied_ahead;
-      end
-    end
-  end
-
   assign state_write_enable  = control_state_write || wb_commit;
   assign state_write_address = control_state_write ? CH_W'(control_state_channel) : wb_index;
   assign state_write_data    = control_state_write ? control_state_data : wb_state;
@@ -449,9 +442,16 @@ module kg_sched
   logic                 request_push;
   logic [CHANNEL_W-1:0] request_push_channel;
 
+  // A report in the restart cycle is dropped with the channel's run
+  assign report_valid = f_report && !restart;
+
   kg_sched_requests requests_inst (
       .clk            (clk),
       .rst_n          (rst_n),
+      .report_valid   (report_valid),
+      .report_grant   (report_grant),
+      .report_channel (f_channel),
+      .report_epoch   (f_epoch),
       .control_valid  (control_request_valid),
       .control_grant  (control_request_grant),
       .control_kind   (control_request_kind),
@@ -506,6 +506,8 @@ module kg_sched
       .f_dispatch          (f_dispatch),
       .f_cancel            (f_cancel),
       .f_overrun           (f_overrun),
+      .f_report            (f_report),
+      .report_sent         (report_grant),
       .f_index             (f_index),
       .f_lag               (f_lag),
       .wb_commit           (wb_commit),
@@ -513,6 +515,7 @@ module kg_sched
       .wb_overrun          (wb_overrun),
       .wb_stopped          (wb_stopped),
       .wb_reread           (wb_reread),
+      .wb_applied_ahead    (wb_applied_ahead),
       .wb_mode_after       (wb_mode_after),
       .request_push        (request_push),
       .request_index       (CH_W'(request_push_channel)),
@@ -547,6 +550,7 @@ module kg_sched
       .slew_command_q      (slew_command_q),
       .slew_loop_q         (slew_loop_q),
       .loop_written_q      (loop_written_q),
+      .applied_ahead_q     (applied_ahead_q),
       .band_q              (band_q),
       .mode_q              (mode_q),
       .overrun_stops_q     (overrun_stops_q),

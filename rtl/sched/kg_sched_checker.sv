@@ -22,7 +22,13 @@ module kg_sched_checker
 
     input logic                 request_valid,
     input logic                 request_ready,
+    input stage_request_e       request_kind,
     input logic [CHANNEL_W-1:0] request_channel,
+    input logic                 request_room,
+    input logic                 report_grant,
+    input logic [CHANNEL_W-1:0] report_channel,
+    input logic                 control_grant,
+    input logic                 wb_request_push,
     input logic                 answer_valid,
     input logic                 answer_ready,
     input logic [CHANNEL_W-1:0] answer_channel,
@@ -42,6 +48,7 @@ module kg_sched_checker
     input logic  [NUM_CHANNELS-1:0] halting,
     input halt_e [NUM_CHANNELS-1:0] halt_kind,
     input logic  [NUM_CHANNELS-1:0] held,
+    input logic  [NUM_CHANNELS-1:0] applied_ahead,
     input logic  [NUM_CHANNELS-1:0] start_pending,
     input logic  [NUM_CHANNELS-1:0] stop_at_start,
     input logic  [NUM_CHANNELS-1:0] resume_cut
@@ -177,6 +184,78 @@ module kg_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (answer_valid && answer_ready) |-> outstanding_q[CH_W'(answer_channel)])
   else $error("kg_sched_checker: stage write for channel %0d without a request", answer_channel);
+
+  // One push a cycle into the request queue, and only into free room
+  a_request_push_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({report_grant, control_grant, wb_request_push}))
+  else $error("kg_sched_checker: two stage requests pushed in one cycle");
+
+  a_request_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (report_grant || control_grant || wb_request_push) |-> request_room)
+  else $error("kg_sched_checker: stage request pushed into a full queue");
+
+  // ==========================================================================
+  // Stages applied at a block end
+  // ==========================================================================
+
+  // A stage applied with the last sample of a block is reported by a
+  // STAGE_APPLIED request that leaves for the command queue before the
+  // channel's next dispatch. A channel that stops first owes nothing.
+  logic [NUM_CHANNELS-1:0] ahead_before_q;
+  logic [NUM_CHANNELS-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_before_q <= '0;
+      owed_q         <= '0;
+    end else begin
+      ahead_before_q <= applied_ahead;
+      owed_q         <= owed_q | (applied_ahead & ~ahead_before_q);
+      if (request_valid && request_ready && request_kind == STAGE_APPLIED) begin
+        owed_q[CH_W'(request_channel)] <= 1'b0;
+      end
+      if (stopped) begin
+        owed_q[CH_W'(stopped_channel)] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : gen_ahead
+    a_dispatch_not_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dispatched[engine] |-> !applied_ahead[CH_W'(dispatch_channel[engine])])
+    else
+      $error(
+          "kg_sched_checker: channel %0d dispatched with its stage applied ahead",
+          dispatch_channel[engine]
+      );
+
+    a_dispatch_after_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dispatched[engine] |-> !owed_q[CH_W'(dispatch_channel[engine])])
+    else
+      $error(
+          "kg_sched_checker: channel %0d dispatched before its applied stage was reported",
+          dispatch_channel[engine]
+      );
+
+    a_writeback_not_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written_back[engine] |-> !applied_ahead[CH_W'(writeback_channel[engine])])
+    else
+      $error(
+          "kg_sched_checker: write-back of channel %0d with its stage applied ahead",
+          writeback_channel[engine]
+      );
+  end
+
+  a_report_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_grant |-> applied_ahead[CH_W'(report_channel)])
+  else $error("kg_sched_checker: report of channel %0d without a stage applied ahead",
+              report_channel);
 
   // A channel-stop record waits for the answer to the channel's last stage
   // request, which the command queue holds until the status records before

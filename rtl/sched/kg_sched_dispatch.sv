@@ -23,6 +23,7 @@ module kg_sched_dispatch
     input  logic       [BLOCK_INDEX_W-1:0] c_newest,
     input  logic       [BLOCK_INDEX_W-1:0] c_first,
     input  logic                           c_ring_valid,
+    input  logic                           c_applied_ahead,
 
     // Engine for the next pick
     input  logic                 pick_valid,
@@ -46,8 +47,10 @@ module kg_sched_dispatch
     output logic                 f_dispatch,
     output logic                 f_cancel,
     output logic                 f_overrun,
+    output logic                 f_report,
     output logic [CHANNEL_W-1:0] f_channel,
     output logic [    LAG_W-1:0] f_lag,
+    output logic [  EPOCH_W-1:0] f_epoch,
 
     kg_if_dispatch.scheduler dispatch[NUM_ENGINES],
 
@@ -115,7 +118,7 @@ module kg_sched_dispatch
       end else if (pick_valid && free_engine == ENGINE_INDEX_W'(engine)) begin
         reserved_q[engine] <= 1'b1;
       end else if ((c_cancel && c_engine_q == ENGINE_INDEX_W'(engine)) ||
-                   ((f_dispatch || f_cancel || f_overrun) &&
+                   ((f_dispatch || f_cancel || f_overrun || f_report) &&
                     f_engine_q == ENGINE_INDEX_W'(engine))) begin
         reserved_q[engine] <= 1'b0;
       end
@@ -157,6 +160,7 @@ module kg_sched_dispatch
   logic       [ BLOCK_INDEX_W-1:0] d_newest_q;
   logic       [ BLOCK_INDEX_W-1:0] d_first_q;
   logic                            d_ring_valid_q;
+  logic                            d_applied_ahead_q;
   chan_cfg_t                       d_cfg;
   logic       [     TIC_SLOTS-1:0] d_tic_pending_q;
   logic       [     TIC_SLOTS-1:0][INDEX_W-1:0] d_tic_sample_q;
@@ -173,16 +177,17 @@ module kg_sched_dispatch
 
   always_ff @(posedge clk) begin
     if (c_valid) begin
-      d_channel_q      <= c_channel;
-      d_engine_q       <= c_engine_q;
-      d_mode_q         <= c_mode;
-      d_loop_written_q <= c_loop_written;
-      d_rate_command_q <= c_rate_command;
-      d_band_q         <= c_band;
-      d_newest_q       <= c_newest;
-      d_first_q        <= c_first;
-      d_ring_valid_q   <= c_ring_valid;
-      d_tic_pending_q  <= c_tic_pending;
+      d_channel_q       <= c_channel;
+      d_engine_q        <= c_engine_q;
+      d_mode_q          <= c_mode;
+      d_loop_written_q  <= c_loop_written;
+      d_rate_command_q  <= c_rate_command;
+      d_band_q          <= c_band;
+      d_newest_q        <= c_newest;
+      d_first_q         <= c_first;
+      d_ring_valid_q    <= c_ring_valid;
+      d_applied_ahead_q <= c_applied_ahead;
+      d_tic_pending_q   <= c_tic_pending;
       for (int slot = 0; slot < TIC_SLOTS; slot++) begin
         d_tic_sample_q[slot] <= tic_count[slot] >> decim_shift(band_e'(c_band));
       end
@@ -229,13 +234,6 @@ module kg_sched_dispatch
       loop_kept.code_rate_valid = 1'b0;
     end
   end
-  // A running channel whose epoch has no sample yet cannot reach the end of
-  // that epoch in this block, and the loop's update for the epoch after is
-  // kept for the job that does, with that epoch's stage.
-  logic loop_boundary_open;
-
-  assign loop_boundary_open = !state_rdata.started || (state_rdata.sample_count != '0);
-
   assign loop_mode_ok     = ((command_rdata.valid && command_rdata.loop_mode_valid) ?
       (command_rdata.loop_mode == LOOP_TRACKING || command_rdata.loop_mode == LOOP_TONG) :
       (d_mode_q == LOOP_TRACKING || d_mode_q == LOOP_TONG));
@@ -255,6 +253,7 @@ module kg_sched_dispatch
   slew_position_t                      e_slew_loop_q;
   logic                                e_loop_ok_q;
   logic                                e_ring_valid_q;
+  logic                                e_applied_ahead_q;
   logic                                e_pulse_q;
   logic           [ BLOCK_INDEX_W-1:0] e_newest_q;
   logic           [ BLOCK_INDEX_W-1:0] e_first_q;
@@ -272,23 +271,24 @@ module kg_sched_dispatch
 
   always_ff @(posedge clk) begin
     if (d_valid_q) begin
-      e_channel_q      <= d_channel_q;
-      e_engine_q       <= d_engine_q;
-      e_cfg_q          <= d_cfg;
-      e_state_q        <= state_rdata;
-      e_command_q      <= command_rdata;
-      e_loop_q         <= loop_kept;
-      e_slew_command_q <= slew_command_rdata;
-      e_slew_loop_q    <= slew_loop_rdata;
-      e_loop_ok_q      <= d_loop_written_q && loop_rdata.valid && loop_epoch_match && loop_mode_ok &&
-          loop_boundary_open;
-      e_ring_valid_q   <= d_ring_valid_q;
-      e_pulse_q        <= d_pulse;
-      e_newest_q       <= d_newest_q;
-      e_first_q        <= d_first_q;
-      e_block_q        <= d_block;
-      e_tic_sample_q   <= d_tic_hit[1] ? d_tic_sample_q[1] : d_tic_sample_q[0];
-      e_tic_valid_q    <= d_tic_hit != '0;
+      e_channel_q       <= d_channel_q;
+      e_engine_q        <= d_engine_q;
+      e_cfg_q           <= d_cfg;
+      e_state_q         <= state_rdata;
+      e_command_q       <= command_rdata;
+      e_loop_q          <= loop_kept;
+      e_slew_command_q  <= slew_command_rdata;
+      e_slew_loop_q     <= slew_loop_rdata;
+      e_loop_ok_q       <= d_loop_written_q && loop_rdata.valid && loop_epoch_match &&
+          loop_mode_ok;
+      e_ring_valid_q    <= d_ring_valid_q;
+      e_applied_ahead_q <= d_applied_ahead_q;
+      e_pulse_q         <= d_pulse;
+      e_newest_q        <= d_newest_q;
+      e_first_q         <= d_first_q;
+      e_block_q         <= d_block;
+      e_tic_sample_q    <= d_tic_hit[1] ? d_tic_sample_q[1] : d_tic_sample_q[0];
+      e_tic_valid_q     <= d_tic_hit != '0;
     end
   end
 
@@ -365,10 +365,17 @@ module kg_sched_dispatch
   // completion in stages D to F. It is only written on a dispatch or a
   // cancel, and of those only a dispatch is complete, so the overrun test
   // stays off it.
+  //
+  // A channel whose stage was applied at the end of its last block is not
+  // dispatched on a complete and intact block. It reports that stage
+  // instead, and is picked again once the stage of the epoch after has
+  // come, so the block is left as its next one and the lag is not written.
   logic             f_dispatch_q;
   logic             f_cancel_q;
   logic             f_overrun_q;
+  logic             f_report_q;
   logic [CHANNEL_W-1:0] f_channel_q;
+  logic [EPOCH_W-1:0] f_epoch_q;
   logic [LAG_W-1:0] f_lag_low_q;
   logic             f_in_range_q;
   logic             f_negative_q;
@@ -381,10 +388,12 @@ module kg_sched_dispatch
       f_dispatch_q <= 1'b0;
       f_cancel_q   <= 1'b0;
       f_overrun_q  <= 1'b0;
+      f_report_q   <= 1'b0;
     end else begin
-      f_dispatch_q <= e_valid_q && complete && !overrun;
+      f_dispatch_q <= e_valid_q && complete && !overrun && !e_applied_ahead_q;
       f_cancel_q   <= e_valid_q && !complete;
       f_overrun_q  <= e_valid_q && overrun;
+      f_report_q   <= e_valid_q && complete && !overrun && e_applied_ahead_q;
     end
   end
 
@@ -398,13 +407,16 @@ module kg_sched_dispatch
       f_ring_valid_q <= e_ring_valid_q;
       f_pulse_q      <= e_pulse;
       f_band_q       <= e_cfg_q.band;
+      f_epoch_q      <= e_state_q.epoch;
     end
   end
 
   assign f_dispatch = f_dispatch_q;
   assign f_cancel   = f_cancel_q;
   assign f_overrun  = f_overrun_q;
+  assign f_report   = f_report_q;
   assign f_channel  = f_channel_q;
+  assign f_epoch    = f_epoch_q;
 
   logic [LAG_W-1:0] lag_down;
   logic [LAG_W-1:0] lag_up;

@@ -26,6 +26,8 @@ module kg_sched_flags
     input  logic                            f_dispatch,
     input  logic                            f_cancel,
     input  logic                            f_overrun,
+    input  logic                            f_report,
+    input  logic                            report_sent,
     input  logic [$clog2(NUM_CHANNELS)-1:0] f_index,
     input  logic [               LAG_W-1:0] f_lag,
 
@@ -35,6 +37,7 @@ module kg_sched_flags
     input logic                                  wb_overrun,
     input logic                                  wb_stopped,
     input logic                                  wb_reread,
+    input logic                                  wb_applied_ahead,
     input loop_mode_e                            wb_mode_after,
 
     // Stage requests, answers and loop stages
@@ -74,6 +77,7 @@ module kg_sched_flags
     output logic       [NUM_CHANNELS-1:0]             slew_command_q,
     output logic       [NUM_CHANNELS-1:0]             slew_loop_q,
     output logic       [NUM_CHANNELS-1:0]             loop_written_q,
+    output logic       [NUM_CHANNELS-1:0]             applied_ahead_q,
     output logic       [NUM_CHANNELS-1:0][BAND_W-1:0] band_q,
     output loop_mode_e [NUM_CHANNELS-1:0]             mode_q,
     output logic       [NUM_CHANNELS-1:0][       7:0] overrun_stops_q,
@@ -315,13 +319,20 @@ module kg_sched_flags
     if (f_dispatch || f_cancel) begin
       lag_q[f_index] <= f_lag;
     end
-    if (f_cancel) begin
+    if (f_cancel || f_report) begin
       held_q[f_index] <= 1'b0;
+    end
+
+    // A stage applied at the end of a block is reported before the next
+    // dispatch. A report that found the request queue full is tried again.
+    if (report_sent) begin
+      applied_ahead_q[f_index] <= 1'b0;
     end
 
     // Write-back
     if (wb_commit) begin
       held_q[wb_index] <= 1'b0;
+      applied_ahead_q[wb_index] <= wb_applied_ahead;
       if (wb_reread) begin
         lag_q[wb_index] <= reread_lag;
       end
@@ -378,16 +389,17 @@ module kg_sched_flags
       starting_q <= '0;
     end
     if (started) begin
-      active_q[started_index]       <= 1'b1;
-      band_q[started_index]         <= started_band;
-      mode_q[started_index]         <= started_mode;
-      outstanding_q[started_index]  <= 1'b1;
-      halting_q[started_index]      <= stop_at_start_q[started_index] || restart;
-      halt_kind_q[started_index]    <= HALT_TIMEBASE;
-      slew_command_q[started_index] <= 1'b0;
-      slew_loop_q[started_index]    <= 1'b0;
-      loop_pending_q[started_index] <= 1'b0;
-      loop_written_q[started_index] <= 1'b0;
+      active_q[started_index]        <= 1'b1;
+      band_q[started_index]          <= started_band;
+      mode_q[started_index]          <= started_mode;
+      outstanding_q[started_index]   <= 1'b1;
+      halting_q[started_index]       <= stop_at_start_q[started_index] || restart;
+      halt_kind_q[started_index]     <= HALT_TIMEBASE;
+      slew_command_q[started_index]  <= 1'b0;
+      slew_loop_q[started_index]     <= 1'b0;
+      loop_pending_q[started_index]  <= 1'b0;
+      loop_written_q[started_index]  <= 1'b0;
+      applied_ahead_q[started_index] <= 1'b0;
     end
 
     // Stop. A START refused by the configuration checks leaves the band of
@@ -447,6 +459,7 @@ module kg_sched_flags
       slew_loop_q     <= '0;
       loop_pending_q  <= '0;
       loop_written_q  <= '0;
+      applied_ahead_q <= '0;
       stop_at_start_q <= '0;
     end
 

@@ -8,14 +8,20 @@ module kg_sched_requests
     input logic clk,
     input logic rst_n,
 
-    // Sequencer requests, which take precedence
+    // Deferred reports of dispatch stage F, which come first
+    input  logic                 report_valid,
+    output logic                 report_grant,
+    input  logic [CHANNEL_W-1:0] report_channel,
+    input  logic [  EPOCH_W-1:0] report_epoch,
+
+    // Sequencer requests
     input  logic                           control_valid,
     output logic                           control_grant,
     input  stage_request_e                 control_kind,
     input  logic           [CHANNEL_W-1:0] control_channel,
     input  logic           [  EPOCH_W-1:0] control_epoch,
 
-    // Write-back requests
+    // Write-back requests, taken only when neither of the above is valid
     input logic                           wb_push,
     input stage_request_e                 wb_kind,
     input logic           [CHANNEL_W-1:0] wb_channel,
@@ -41,12 +47,22 @@ module kg_sched_requests
   logic [          2:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign control_grant = control_valid && queue_ready;
-  assign push = control_grant || wb_push;
-  assign push_channel = control_valid ? control_channel : wb_channel;
-  assign push_data = control_valid ?
-      {control_kind, control_channel, control_epoch} :
-      {wb_kind, wb_channel, wb_epoch};
+  assign report_grant = report_valid && queue_ready;
+  assign control_grant = control_valid && queue_ready && !report_valid;
+  assign push = report_grant || control_grant || wb_push;
+
+  always_comb begin
+    if (report_valid) begin
+      push_channel = report_channel;
+      push_data    = {STAGE_APPLIED, report_channel, report_epoch};
+    end else if (control_valid) begin
+      push_channel = control_channel;
+      push_data    = {control_kind, control_channel, control_epoch};
+    end else begin
+      push_channel = wb_channel;
+      push_data    = {wb_kind, wb_channel, wb_epoch};
+    end
+  end
 
   kg_fifo #(
       .WIDTH(REQUEST_W),

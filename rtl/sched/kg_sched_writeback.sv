@@ -22,7 +22,6 @@ module kg_sched_writeback
     input loop_mode_e [ NUM_ENGINES-1:0]              engine_mode,
     input loop_mode_e [NUM_CHANNELS-1:0]              channel_mode,
     input logic       [ NUM_ENGINES-1:0][        1:0] engine_rate_command,
-    input logic       [NUM_CHANNELS-1:0]              channel_applied_ahead,
 
     output logic                           taken,
     output logic           [CHANNEL_W-1:0] channel,
@@ -160,11 +159,11 @@ module kg_sched_writeback
 
   // An empty stage is not used by the engine, so when its epoch has begun
   // the stage is asked for the epoch after it. This also covers the start
-  // epoch. A stage applied at the end of a block, where its epoch has no
-  // sample yet, is reported applied only by the channel's next write-back,
-  // because the stage after it must stay open to pushes until a sample of
-  // its epoch is in. The request of every engine is formed ahead of the
-  // grant.
+  // epoch. A block that ends an epoch on its last sample leaves the next
+  // epoch with no sample, and its stage, used or empty, is reported by the
+  // dispatch once the next block is complete, because the stage after it
+  // must stay open to pushes until then. The request of every engine is
+  // formed ahead of the grant.
   logic           [NUM_ENGINES-1:0]              engine_request;
   stage_request_e [NUM_ENGINES-1:0]              engine_request_kind;
   logic           [NUM_ENGINES-1:0][EPOCH_W-1:0] engine_request_epoch;
@@ -173,25 +172,19 @@ module kg_sched_writeback
   always_comb begin
     for (int index = 0; index < NUM_ENGINES; index++) begin
       logic sampled;
-      logic owed;
 
       sampled = writeback_state[index].sample_count != '0;
-      owed    = channel_applied_ahead[CH_W'(writeback_channel[index])];
 
       engine_request[index]       = 1'b0;
       engine_request_kind[index]  = STAGE_APPLIED;
       engine_request_epoch[index] = engine_epoch[index];
       engine_applied_ahead[index] = 1'b0;
       if (!writeback_overrun[index] && !writeback_stopped[index]) begin
-        if (writeback_update_used[index]) begin
-          engine_request[index]       = sampled;
-          engine_applied_ahead[index] = !sampled;
-        end else if (owed && sampled) begin
-          engine_request[index]       = 1'b1;
-          engine_request_epoch[index] = writeback_state[index].epoch;
-        end else if (owed) begin
+        if (!sampled) begin
           engine_applied_ahead[index] = 1'b1;
-        end else if ((writeback_state[index].epoch == engine_epoch[index]) && sampled) begin
+        end else if (writeback_update_used[index]) begin
+          engine_request[index] = 1'b1;
+        end else if (writeback_state[index].epoch == engine_epoch[index]) begin
           engine_request[index]       = 1'b1;
           engine_request_kind[index]  = STAGE_NEXT;
           engine_request_epoch[index] = engine_next_epoch[index];

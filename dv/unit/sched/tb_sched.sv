@@ -419,6 +419,12 @@ module tb_sched #(
   logic           [     63:0]                    resume_sample              [NUM_CHANNELS];
   int                                            run_dispatches             [NUM_CHANNELS];
   longint                                        run_first_block            [NUM_CHANNELS];
+  int                                            ahead_restart              [NUM_CHANNELS];
+  logic                                          start_held                 [NUM_CHANNELS];
+  logic                                          lost_at_restart            [NUM_CHANNELS];
+  int                                            reports = 0;
+  int                                            applied_records = 0;
+  int                                            start_rereads = 0;
 
   // Test knobs
   int                                            ready_percent = 60;
@@ -736,7 +742,24 @@ module tb_sched #(
       job.channel = int'(stage.req_channel);
       job.epoch   = stage.req_epoch;
       channel     = job.channel;
-      if (expected_requests[channel].size() != 0) begin
+      if (applied_ahead[channel] && job.kind == STAGE_APPLIED) begin
+        // The report of a stage applied at a block end, which needs the
+        // channel's next block complete and intact
+        int band;
+        longint block;
+        band  = word_band(words_q[channel]);
+        block = longint'(shadow[channel].next_sample >> BLOCK_SHIFT);
+        if (job.epoch != shadow[channel].epoch) begin
+          fail($sformatf("ch %0d report of epoch %0d, its context names %0d", channel, job.epoch,
+                         shadow[channel].epoch));
+        end
+        if (ahead_restart[channel] == restarts && !restart_pulse &&
+            (!ring_valid[band] || block > longint'(ring_newest[band]))) begin
+          fail($sformatf("ch %0d report before its block %0h is complete", channel, block));
+        end
+        applied_ahead[channel] = 1'b0;
+        reports++;
+      end else if (expected_requests[channel].size() != 0) begin
         request_t expected;
         expected = expected_requests[channel].pop_front();
         if (expected.kind != job.kind ||
@@ -1002,7 +1025,7 @@ module tb_sched #(
 
     // Loop fields count only for a write of this run naming the epoch that starts
     loop_applies = loop_written[channel] && loop.valid && loop.epoch == state.epoch + 1 &&
-        tracking_or_tong(epoch_mode) && !(state.started && state.sample_count == 0);
+        tracking_or_tong(epoch_mode);
 
     // A command rate applied at the epoch now running also holds over the
     // loop rate of its type for the next one, because that loop update was
@@ -1069,6 +1092,33 @@ module tb_sched #(
     end
     return expected;
   endfunction
+
+  // A report is decided on the ring view of a few cycles before its push
+  // into the request queue, so its block is tested against an older newest
+  // block
+  localparam int REPORT_VIEW_CYCLES = 8;
+
+  logic [BANDS-1:0][BLOCK_INDEX_W-1:0] newest_history[REPORT_VIEW_CYCLES];
+
+  always @(posedge clk) begin
+    if (rst_n && !restart_pulse && dut.report_grant) begin
+      int channel;
+      int band;
+      longint block;
+      channel = int'(dut.f_channel);
+      band    = word_band(words_q[channel]);
+      block   = longint'(shadow[channel].next_sample >> BLOCK_SHIFT);
+      if (ahead_restart[channel] == restarts &&
+          (longint'(newest_history[REPORT_VIEW_CYCLES-1][band]) - block > 6 ||
+           block < longint'(ring_first[band]))) begin
+        fail($sformatf("ch %0d report for block %0h outside the intact window", channel, block));
+      end
+    end
+    for (int index = REPORT_VIEW_CYCLES - 1; index > 0; index--) begin
+      newest_history[index] <= newest_history[index-1];
+    end
+    newest_history[0] <= ring_newest;
+  end
 
   // Lag of a channel's next block against its band, for the class check
   function automatic longint channel_lag(input int channel);
@@ -1231,6 +1281,20 @@ module tb_sched #(
           fail($sformatf("engine %0d: ch %0d dispatched with a stage request due", engine, channel
                ));
         end
+        if (applied_ahead[channel]) begin
+          fail($sformatf("engine %0d: ch %0d dispatched before its applied stage was reported",
+                         engine, channel));
+        end
+
+        // One job per block, but for the block of a START that held back
+        // its last sample
+        if (shadow[channel].next_sample[BLOCK_SHIFT-1:0] != '0 && shadow[channel].started) begin
+          if (!start_held[channel]) begin
+            fail($sformatf("engine %0d: ch %0d block %0h taken again", engine, channel, block));
+          end
+          start_rereads++;
+        end
+        start_held[channel] = 1'b0;
         held[channel] = 1'b1;
         if (run_dispatches[channel] == 0) run_first_block[channel] = longint'(block);
         run_dispatches[channel]++;
@@ -1330,7 +1394,7 @@ module tb_sched #(
         chan_state_t next;
         logic boundary;
         logic update_used;
-        logic owed;
+        logic held_back;
         logic stopped;
         logic overrun;
         logic dropped;
@@ -1367,20 +1431,29 @@ module tb_sched #(
         overrun            = ($urandom_range(0, 999) < overrun_percent);
         if (next.sample_count == 0) next.sample_count = 1;
 
-        // A START applies the stage of its epoch at its first sample. An
-        // epoch that began with the block cannot end before the block's last
-        // sample, which such a job holds back, so it has no boundary.
+        // A START applies the stage of its epoch at its first sample. When
+        // that epoch ends on the block's last sample, the job holds the
+        // sample back, and the next job on the block closes the epoch. An
+        // epoch with no sample before the block can only end on its last.
+        held_back = 1'b0;
         if (dispatch_start_block(state)) begin
           update_used = update.valid && (update.epoch == state.epoch);
-        end else if (state.sample_count != 0) begin
-          boundary    = ($urandom_range(0, 99) < boundary_percent);
+          held_back   = block_end && ($urandom_range(0, 99) < boundary_percent) &&
+              state.next_sample[BLOCK_SHIFT-1:0] != '1;
+          if (held_back) next.next_sample = next.next_sample - 1;
+        end else begin
+          boundary = (state.next_sample[BLOCK_SHIFT-1:0] != '0) ||
+              ($urandom_range(0, 99) < boundary_percent);
           update_used = boundary && update.valid && (update.epoch == state.epoch + 1);
         end
         boundary_sample = 64'(block) << BLOCK_SHIFT;
         if (boundary) begin
           next.epoch      = state.epoch + 1;
           boundary_sample = boundary_sample + 64'($urandom_range(1, 1024));
-          if (block_end) boundary_sample = (64'(block) + 1) << BLOCK_SHIFT;
+          if (block_end || state.sample_count == 0 ||
+              state.next_sample[BLOCK_SHIFT-1:0] != '0) begin
+            boundary_sample = (64'(block) + 1) << BLOCK_SHIFT;
+          end
           if (boundary_sample == (64'(block) + 1) << BLOCK_SHIFT) next.sample_count = 0;
         end
         if (update_used && update.stop) begin
@@ -1461,8 +1534,7 @@ module tb_sched #(
           carrier_commanded[channel] = update_used && carrier_command;
           code_commanded[channel]    = update_used && code_command;
         end
-        owed                   = applied_ahead[channel];
-        applied_ahead[channel] = 1'b0;
+        start_held[channel] = held_back && !overrun && !stopped;
         if (overrun) begin
           expect_stop[channel] = EXPECT_OVERRUN;
           phase[channel]       = CH_STOPPING;
@@ -1472,14 +1544,14 @@ module tb_sched #(
           phase[channel]       = CH_STOPPING;
           expected_requests[channel].push_back('{STAGE_FINAL, next.epoch});
           expected_requests[channel].push_back('{STAGE_RETIRE, 32'h0});
-        end else if (update_used && next.sample_count == 0) begin
-          // A stage applied at the block end is reported by the next write-back
+        end else if (next.sample_count == 0) begin
+          // The stage in force at a block end, used or empty, is reported
+          // before the next dispatch, once the next block is complete
           applied_ahead[channel] = 1'b1;
+          ahead_restart[channel] = restarts;
         end else if (update_used) begin
           expected_requests[channel].push_back('{STAGE_APPLIED, update.epoch});
-        end else if (owed) begin
-          expected_requests[channel].push_back('{STAGE_APPLIED, next.epoch});
-        end else if (next.epoch == update.epoch && next.sample_count != 0) begin
+        end else if (next.epoch == update.epoch) begin
           // An empty stage whose epoch has begun with a sample is asked for
           // the next one
           expected_requests[channel].push_back('{STAGE_NEXT, update.epoch + 1});
@@ -1565,6 +1637,14 @@ module tb_sched #(
         REC_COMMAND: begin
           if (record[39:32] == STATUS_TAG_FINAL) begin
             final_seen[channel]++;
+          end else if (record[23:16] == 8'(STATUS_APPLIED)) begin
+            // After the dump of the epoch before the one named, and before
+            // the dump of that epoch
+            if (dump_seen[channel] && record[95:64] != dump_epoch[channel] + 1) begin
+              fail($sformatf("ch %0d APPLIED record of epoch %0d after the dump of epoch %0d",
+                             channel, record[95:64], dump_epoch[channel]));
+            end
+            applied_records++;
           end else if (record[23:16] == 8'(STATUS_STOPPED)) begin
             if ((stops_seen[channel] & 255) != int'(record[39:32])) begin
               fail($sformatf("ch %0d STOPPED status before its channel-stop record", channel));
@@ -1614,7 +1694,9 @@ module tb_sched #(
         end
       end
       EXPECT_TIMEBASE: begin
-        if (reason != 8'd3)
+        // A lost block found by the dispatch in the restart cycle itself
+        // stops its channel with OVERRUN
+        if (reason != 8'd3 && !(reason == 8'd2 && lost_at_restart[channel]))
           fail($sformatf("ch %0d stop reason %0d, expected TIMEBASE", channel, reason));
       end
       default: begin
@@ -1694,6 +1776,8 @@ module tb_sched #(
       stop_epoch_plan[channel]  = -1;
       resume_valid[channel]     = 1'b0;
       run_dispatches[channel]   = 0;
+      lost_at_restart[channel]  = 1'b0;
+      start_held[channel]       = 1'b0;
       expected_requests[channel].delete();
       expected_side[channel].delete();
     end
@@ -2167,6 +2251,9 @@ module tb_sched #(
 
   // One-cycle restart, which stops every active channel with TIMEBASE
   task automatic restart_raise();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      lost_at_restart[channel] = phase[channel] == CH_ACTIVE && channel_lost(channel);
+    end
     restart_pulse <= 1'b1;
     ring_valid    <= '0;
     ring_newest   <= '0;
@@ -2482,7 +2569,7 @@ module tb_sched #(
     end
   end
 
-  // One START whose start pulse comes at the given distance from the first
+  // One START whose start pulse comes the given number of cycles after the first
   // block completion of a new timebase, with its start sample in the first
   // block or the one after it
   localparam int SWEEP_SPAN = 10;
@@ -2536,18 +2623,16 @@ module tb_sched #(
     repeat (20) @(posedge clk);
     engines_on = 1'b0;
     if (run_dispatches[channel] == 0) begin
-      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d never dispatched",
-                     band, offset, channel));
+      fail($sformatf("band %0d start at %0d: ch %0d never dispatched", band, offset, channel));
     end else if (run_first_block[channel] != first_block + later) begin
-      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d first block %0h, expected %0h",
-                     band, offset, channel, run_first_block[channel], first_block + later));
+      fail($sformatf("band %0d start at %0d: ch %0d first block %0h, expected %0h", band, offset,
+                     channel, run_first_block[channel], first_block + later));
     end else if (run_dispatches[channel] < SWEEP_BLOCKS + 1 - later) begin
-      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d ran %0d blocks of %0d",
-                     band, offset, channel, run_dispatches[channel], SWEEP_BLOCKS + 1 - later));
+      fail($sformatf("band %0d start at %0d: ch %0d ran %0d blocks of %0d", band, offset, channel,
+                     run_dispatches[channel], SWEEP_BLOCKS + 1 - later));
     end
     if (phase[channel] != CH_ACTIVE) begin
-      fail($sformatf("band %0d start %0d cycles from the first completion: ch %0d stopped",
-                     band, offset, channel));
+      fail($sformatf("band %0d start at %0d: ch %0d stopped", band, offset, channel));
     end
   endtask
 
@@ -2588,6 +2673,87 @@ module tb_sched #(
     timebase_restart();
     wait_idle(50000);
     boundary_percent = 30;
+  endtask
+
+  // Epochs that end on the last sample of every block, with restarts,
+  // overruns and STOPs around those ends
+  task automatic test_block_epochs(input int rounds);
+    int reports_before;
+    int rereads_before;
+    int target;
+    int stops_before[8];
+    $display("tb_sched: epochs ending on every block's last sample");
+    reports_before   = reports;
+    rereads_before   = start_rereads;
+    stops_before     = stops_by_reason;
+    block_end        = 1'b1;
+    boundary_percent = 100;
+    for (int round = 0; round < rounds; round++) begin
+      set_all_bands(BLOCK_INDEX_W'(64'h8000 + 64'h100 * round));
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (phase[channel] == CH_IDLE) start_random(channel, -1, loop_mode_e'(channel % 4));
+      end
+      loop_percent    = 50;
+      stop_percent    = (round % 2 == 1) ? 2 : 0;
+      overrun_percent = (round % 3 == 2) ? 5 : 0;
+      engines_on      = 1'b1;
+      target          = dispatches + 12 * NUM_CHANNELS;
+      for (int step = 0; dispatches < target; step++) begin
+        if (step == 20 * NUM_CHANNELS) begin
+          fail($sformatf("round %0d: %0d of %0d blocks dispatched", round,
+                         dispatches - target + 12 * NUM_CHANNELS, 12 * NUM_CHANNELS));
+          for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+            if (phase[channel] == CH_ACTIVE) begin
+              $display("  ch %0d held %b outstanding %b ahead %b requests %0d lag %0d stop %s",
+                       channel, held[channel], outstanding[channel], applied_ahead[channel],
+                       expected_requests[channel].size(), channel_lag(channel),
+                       expect_stop[channel].name());
+            end
+          end
+          break;
+        end
+        repeat (20) @(posedge clk);
+        advance_paced($urandom_range(0, 2));
+      end
+      engines_on = 1'b0;
+      stop_percent    = 0;
+      overrun_percent = 0;
+      case (round % 3)
+        0: begin
+          repeat ($urandom_range(0, 40)) @(posedge clk);
+          timebase_restart();
+        end
+        1: begin
+          // The channels catch up and wait for their next block. Eight
+          // blocks then come faster than the engines take them, so most
+          // channels find their next block lost at dispatch, and no block is
+          // taken more than seven behind.
+          engines_on = 1'b1;
+          repeat (3000) @(posedge clk);
+          repeat (8) begin
+            for (int band = 0; band < BANDS; band++) advance_band(band);
+          end
+          repeat (2000) @(posedge clk);
+          engines_on = 1'b0;
+        end
+        default: ;
+      endcase
+
+      // A dispatch left waiting for an engine is dropped before the next
+      // round moves the ring on
+      if (round % 3 != 0) timebase_restart();
+      wait_idle(50000);
+      loop_percent = 0;
+    end
+    block_end        = 1'b0;
+    boundary_percent = 30;
+    if (reports == reports_before) fail("no stage applied at a block end was reported");
+    if (start_rereads == rereads_before) fail("no START block was read twice");
+    if (rounds >= 2 && stops_by_reason[1] == stops_before[1]) fail("no COMMAND stop");
+    if (rounds >= 2 && stops_by_reason[2] == stops_before[2]) fail("no OVERRUN stop");
+    if (stops_by_reason[3] == stops_before[3]) fail("no TIMEBASE stop");
+    $display("tb_sched: %0d stages reported ahead of dispatch, %0d START blocks read twice",
+             reports - reports_before, start_rereads - rereads_before);
   endtask
 
   // Core reset in mid-traffic, and a window access in the first cycle after
@@ -2718,6 +2884,10 @@ module tb_sched #(
       reset_all();
       test_epoch_wrap();
     end
+    if (test_name == "block_epochs") begin
+      reset_all();
+      test_block_epochs(6);
+    end
     if (test_name == "start_first") begin
       reset_all();
       test_start_first();
@@ -2738,6 +2908,9 @@ module tb_sched #(
     $display("tb_sched: stops COMMAND %0d OVERRUN %0d TIMEBASE %0d CONFIG %0d", stops_by_reason[1],
              stops_by_reason[2], stops_by_reason[3], stops_by_reason[5]);
     $display("tb_sched: %0d dumps of channels with DUMP_ENABLE clear", ring_off_dumps);
+    $display("tb_sched: %0d reports ahead of dispatch, %0d START blocks read twice", reports,
+             start_rereads);
+    $display("tb_sched: %0d APPLIED records", applied_records);
     if (dumps_seen_total > 100 && ring_off_dumps == 0) begin
       fail("no dump of a channel with DUMP_ENABLE clear reached the ring port");
     end
