@@ -11,6 +11,8 @@ bind kg_sched kg_sched_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .restart          (restart),
+    .pick_pass        (c_pass),
+    .pick_ring_valid  (band_valid_any[c_band]),
     .dispatch_valid   (dispatch_inst.out_valid),
     .dispatch_ready   (dispatch_inst.dispatch_ready),
     .dispatch_channel (dispatch_inst.out_channel),

@@ -13,6 +13,8 @@ module kg_sched_checker
     input logic rst_n,
     input logic restart,
 
+    input logic                                  pick_pass,
+    input logic                                  pick_ring_valid,
     input logic [NUM_ENGINES-1:0]                dispatch_valid,
     input logic [NUM_ENGINES-1:0]                dispatch_ready,
     input logic [NUM_ENGINES-1:0][CHANNEL_W-1:0] dispatch_channel,
@@ -147,6 +149,12 @@ module kg_sched_checker
         dispatch_channel[engine]
     )));
   end
+
+  // A ready channel's band has completed a block in this timebase, so the
+  // lag that stage F writes is never taken from a band that is not valid
+  a_pick_band_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) pick_pass |-> pick_ring_valid)
+  else $error("kg_sched_checker: channel in stage C of a band with no complete block");
 
   // ==========================================================================
   // Stage requests
