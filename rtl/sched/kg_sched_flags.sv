@@ -328,6 +328,9 @@ module kg_sched_flags
     if (report_sent) begin
       applied_ahead_q[f_index] <= 1'b0;
     end
+    if (started) begin
+      applied_ahead_q[started_index] <= 1'b0;
+    end
 
     // Write-back
     if (wb_commit) begin
@@ -389,17 +392,16 @@ module kg_sched_flags
       starting_q <= '0;
     end
     if (started) begin
-      active_q[started_index]        <= 1'b1;
-      band_q[started_index]          <= started_band;
-      mode_q[started_index]          <= started_mode;
-      outstanding_q[started_index]   <= 1'b1;
-      halting_q[started_index]       <= stop_at_start_q[started_index] || restart;
-      halt_kind_q[started_index]     <= HALT_TIMEBASE;
-      slew_command_q[started_index]  <= 1'b0;
-      slew_loop_q[started_index]     <= 1'b0;
-      loop_pending_q[started_index]  <= 1'b0;
-      loop_written_q[started_index]  <= 1'b0;
-      applied_ahead_q[started_index] <= 1'b0;
+      active_q[started_index]       <= 1'b1;
+      band_q[started_index]         <= started_band;
+      mode_q[started_index]         <= started_mode;
+      outstanding_q[started_index]  <= 1'b1;
+      halting_q[started_index]      <= stop_at_start_q[started_index] || restart;
+      halt_kind_q[started_index]    <= HALT_TIMEBASE;
+      slew_command_q[started_index] <= 1'b0;
+      slew_loop_q[started_index]    <= 1'b0;
+      loop_pending_q[started_index] <= 1'b0;
+      loop_written_q[started_index] <= 1'b0;
     end
 
     // Stop. A START refused by the configuration checks leaves the band of
