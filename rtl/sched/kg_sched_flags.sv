@@ -280,30 +280,38 @@ module kg_sched_flags
       .clear_q(field_clear)
   );
 
-  // A job that leaves its channel inside the block it read is followed by
-  // another job on that block, so the lag given at its dispatch grows by one
-  logic [LAG_W-1:0] reread_lag;
+  // A START job that held back its block's last sample is followed by
+  // another job on that block, so the lag given at its dispatch grows by
+  // one. The step is added in each channel's own update, so that no lag is
+  // read through a channel select.
+  logic [NUM_CHANNELS-1:0] reread;
+
+  assign reread = (wb_commit && wb_reread) ? (NUM_CHANNELS'(1) << wb_index) : '0;
+
+  // Saturation of the lag steps
+  logic [NUM_CHANNELS-1:0] lag_full;
+  logic [NUM_CHANNELS-1:0] lag_one_short;
 
   always_comb begin
-    logic [LAG_W-1:0] lag_now;
-    lag_now = lag[wb_index];
-    if (band_first_any[band_q[wb_index]]) begin
-      lag_now = '0;
-    end else if (complete_any[band_q[wb_index]] && lag_now != LAG_MAX) begin
-      lag_now = lag_now + 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      lag_full[channel]      = lag[channel] == LAG_MAX;
+      lag_one_short[channel] = lag[channel] == LAG_MAX - 1'b1;
     end
-    reread_lag = (lag_now == LAG_MAX) ? LAG_MAX : lag_now + 1'b1;
   end
 
   // The updates run in reset too, and the reset below overrides them, so
   // that the reset is not an enable of the update logic
   always_ff @(posedge clk) begin
-    // Lag follows block completions
+    // Lag follows block completions and re-read blocks
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (band_first_any[band_q[channel]]) begin
-        lag_q[channel] <= '0;
-      end else if (complete_any[band_q[channel]] && $signed(lag[channel]) != LAG_MAX) begin
-        lag_q[channel] <= lag[channel] + 1'b1;
+        lag_q[channel] <= LAG_W'(reread[channel]);
+      end else if ((complete_any[band_q[channel]] || reread[channel]) && !lag_full[channel]) begin
+        if (complete_any[band_q[channel]] && reread[channel] && !lag_one_short[channel]) begin
+          lag_q[channel] <= lag[channel] + 2'd2;
+        end else begin
+          lag_q[channel] <= lag[channel] + 1'b1;
+        end
       end else begin
         lag_q[channel] <= lag[channel];
       end
@@ -336,9 +344,6 @@ module kg_sched_flags
     if (wb_commit) begin
       held_q[wb_index] <= 1'b0;
       applied_ahead_q[wb_index] <= wb_applied_ahead;
-      if (wb_reread) begin
-        lag_q[wb_index] <= reread_lag;
-      end
       if (wb_overrun) begin
         halting_q[wb_index]   <= 1'b1;
         halt_kind_q[wb_index] <= HALT_OVERRUN;
