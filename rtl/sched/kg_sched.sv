@@ -363,7 +363,6 @@ module kg_sched
   // ==========================================================================
 
   logic                           request_queue_ready;
-  logic                           report_valid;
   logic                           report_grant;
 
   logic                           wb_taken;
@@ -389,7 +388,7 @@ module kg_sched
       .clk                (clk),
       .rst_n              (rst_n),
       .take_enable        (request_queue_ready && !control_state_write && !control_request_valid &&
-                           !report_valid),
+                           !f_report),
       .writeback          (writeback),
       .engine_epoch       (engine_epoch),
       .engine_next_epoch  (engine_next_epoch),
@@ -443,12 +442,11 @@ module kg_sched
   logic [CHANNEL_W-1:0] request_push_channel;
 
   // A report in the restart cycle is dropped with the channel's run
-  assign report_valid = f_report && !restart;
-
   kg_sched_requests requests_inst (
       .clk            (clk),
       .rst_n          (rst_n),
-      .report_valid   (report_valid),
+      .report_valid   (f_report),
+      .report_drop    (restart),
       .report_grant   (report_grant),
       .report_channel (f_channel),
       .report_epoch   (f_epoch),

@@ -10,6 +10,7 @@ module kg_sched_requests
 
     // Deferred reports of dispatch stage F, which come first
     input  logic                 report_valid,
+    input  logic                 report_drop,
     output logic                 report_grant,
     input  logic [CHANNEL_W-1:0] report_channel,
     input  logic [  EPOCH_W-1:0] report_epoch,
@@ -47,7 +48,7 @@ module kg_sched_requests
   logic [          2:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign report_grant = report_valid && queue_ready;
+  assign report_grant = report_valid && queue_ready && !report_drop;
   assign control_grant = control_valid && queue_ready && !report_valid;
   assign push = report_grant || control_grant || wb_push;
 
