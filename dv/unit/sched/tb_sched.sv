@@ -440,6 +440,7 @@ module tb_sched #(
   int                                            stop_percent = 0;
   int                                            loop_percent = 0;
   int                                            answer_delay_max = 4;
+  int                                            request_ready_percent = 70;
   int                                            writeback_delay_max = 0;
   int                                            resume_stops = 0;
   int                                            record_ready_percent = 80;
@@ -782,7 +783,7 @@ module tb_sched #(
       stage_jobs.push_back(job);
     end
     if (rst_n) begin
-      stage.req_ready <= ($urandom_range(0, 99) < 70);
+      stage.req_ready <= ($urandom_range(0, 99) < request_ready_percent);
     end
   end
 
@@ -1100,7 +1101,10 @@ module tb_sched #(
 
   logic [BANDS-1:0][BLOCK_INDEX_W-1:0] newest_history[REPORT_VIEW_CYCLES];
 
+  int report_retries = 0;
+
   always @(posedge clk) begin
+    if (rst_n && !restart_pulse && dut.f_report && !dut.report_grant) report_retries++;
     if (rst_n && !restart_pulse && dut.report_grant) begin
       int channel;
       int band;
@@ -2680,11 +2684,13 @@ module tb_sched #(
   task automatic test_block_epochs(input int rounds);
     int reports_before;
     int rereads_before;
+    int retries_before;
     int target;
     int stops_before[8];
     $display("tb_sched: epochs ending on every block's last sample");
     reports_before   = reports;
     rereads_before   = start_rereads;
+    retries_before   = report_retries;
     stops_before     = stops_by_reason;
     block_end        = 1'b1;
     boundary_percent = 100;
@@ -2693,11 +2699,12 @@ module tb_sched #(
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (phase[channel] == CH_IDLE) start_random(channel, -1, loop_mode_e'(channel % 4));
       end
-      loop_percent    = 50;
-      stop_percent    = (round % 2 == 1) ? 2 : 0;
-      overrun_percent = (round % 3 == 2) ? 5 : 0;
-      engines_on      = 1'b1;
-      target          = dispatches + 12 * NUM_CHANNELS;
+      loop_percent          = 50;
+      request_ready_percent = (round % 2 == 0) ? 10 : 70;
+      stop_percent          = (round % 2 == 1) ? 2 : 0;
+      overrun_percent       = (round % 3 == 2) ? 5 : 0;
+      engines_on            = 1'b1;
+      target                = dispatches + 12 * NUM_CHANNELS;
       for (int step = 0; dispatches < target; step++) begin
         if (step == 20 * NUM_CHANNELS) begin
           fail($sformatf("round %0d: %0d of %0d blocks dispatched", round,
@@ -2743,12 +2750,14 @@ module tb_sched #(
       // round moves the ring on
       if (round % 3 != 0) timebase_restart();
       wait_idle(50000);
-      loop_percent = 0;
+      loop_percent          = 0;
+      request_ready_percent = 70;
     end
     block_end        = 1'b0;
     boundary_percent = 30;
     if (reports == reports_before) fail("no stage applied at a block end was reported");
     if (start_rereads == rereads_before) fail("no START block was read twice");
+    if (report_retries == retries_before) fail("no report met a full request queue");
     if (rounds >= 2 && stops_by_reason[1] == stops_before[1]) fail("no COMMAND stop");
     if (rounds >= 2 && stops_by_reason[2] == stops_before[2]) fail("no OVERRUN stop");
     if (stops_by_reason[3] == stops_before[3]) fail("no TIMEBASE stop");
@@ -2910,7 +2919,8 @@ module tb_sched #(
     $display("tb_sched: %0d dumps of channels with DUMP_ENABLE clear", ring_off_dumps);
     $display("tb_sched: %0d reports ahead of dispatch, %0d START blocks read twice", reports,
              start_rereads);
-    $display("tb_sched: %0d APPLIED records", applied_records);
+    $display("tb_sched: %0d APPLIED records, %0d reports retried for a full request queue",
+             applied_records, report_retries);
     if (dumps_seen_total > 100 && ring_off_dumps == 0) begin
       fail("no dump of a channel with DUMP_ENABLE clear reached the ring port");
     end
