@@ -308,7 +308,7 @@ module kg_sched_flags
         lag_q[channel] <= LAG_W'(reread[channel]);
       end else if ((complete_any[band_q[channel]] || reread[channel]) && !lag_full[channel]) begin
         if (complete_any[band_q[channel]] && reread[channel] && !lag_one_short[channel]) begin
-          lag_q[channel] <= lag[channel] + 2'd2;
+          lag_q[channel] <= lag[channel] + LAG_W'(2);
         end else begin
           lag_q[channel] <= lag[channel] + 1'b1;
         end
