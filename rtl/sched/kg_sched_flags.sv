@@ -26,6 +26,8 @@ module kg_sched_flags
     input  logic                            f_dispatch,
     input  logic                            f_cancel,
     input  logic                            f_overrun,
+    input  logic                            f_report,
+    input  logic                            report_sent,
     input  logic [$clog2(NUM_CHANNELS)-1:0] f_index,
     input  logic [               LAG_W-1:0] f_lag,
 
@@ -35,6 +37,7 @@ module kg_sched_flags
     input logic                                  wb_overrun,
     input logic                                  wb_stopped,
     input logic                                  wb_reread,
+    input logic                                  wb_applied_ahead,
     input loop_mode_e                            wb_mode_after,
 
     // Stage requests, answers and loop stages
@@ -74,6 +77,7 @@ module kg_sched_flags
     output logic       [NUM_CHANNELS-1:0]             slew_command_q,
     output logic       [NUM_CHANNELS-1:0]             slew_loop_q,
     output logic       [NUM_CHANNELS-1:0]             loop_written_q,
+    output logic       [NUM_CHANNELS-1:0]             applied_ahead_q,
     output logic       [NUM_CHANNELS-1:0][BAND_W-1:0] band_q,
     output loop_mode_e [NUM_CHANNELS-1:0]             mode_q,
     output logic       [NUM_CHANNELS-1:0][       7:0] overrun_stops_q,
@@ -139,13 +143,14 @@ module kg_sched_flags
   // ==========================================================================
 
   // Worked out continuously from the sequencer's start sample, which is
-  // steady for hundreds of cycles before the channel becomes active. A block
-  // completion in the two cycles behind the newest index taken is added.
-  // The three parts of the distance are subtracted side by side, those
-  // above the lowest with and without a borrow, and only the flags that the
-  // saturation needs are registered. The borrows pick among them a cycle
-  // later, so the lag is the saturate of the full distance without a carry
-  // chain or wide compare in the last cycle.
+  // steady for hundreds of cycles before the channel becomes active. The
+  // distance is taken from the newest index of two cycles before, and a
+  // block completion in the two cycles since is added. The three parts of
+  // the distance are subtracted side by side, those above the lowest with
+  // and without a borrow, and only the flags that the saturation needs are
+  // registered. The borrows pick among them a cycle later, so the lag is the
+  // saturate of the full distance without a carry chain or wide compare in
+  // the last cycle.
   localparam int TOP_W = BLOCK_INDEX_W - 2 * PART_W;
 
   logic [BLOCK_INDEX_W-1:0] start_newest_q;
@@ -228,7 +233,14 @@ module kg_sched_flags
   assign start_lag_base = start_in_range ? start_low_lag_q : (start_negative ? LAG_MIN : LAG_MAX);
   assign start_lag_next = start_in_range ? start_low_next_q : LAG_MIN + 1'b1;
   assign start_lag_max = start_in_range ? start_low_max_q : !start_negative;
-  assign start_lag = !(start_ring_valid_q && band_valid_any[started_band]) ? LAG_MIN :
+  // A start in the cycle of the band's first completion, or in the cycle
+  // after it, has no valid distance yet and would miss the reset of every
+  // lag to zero at that completion. It takes zero too, and the dispatch
+  // works out its real lag.
+  logic start_band_open;
+
+  assign start_band_open = band_first_any[started_band] || band_valid_any[started_band];
+  assign start_lag = !start_band_open ? LAG_MIN : !start_ring_valid_q ? '0 :
       ((start_pulse_q || complete_any[started_band]) && !start_lag_max) ? start_lag_next :
       start_lag_base;
 
@@ -268,30 +280,38 @@ module kg_sched_flags
       .clear_q(field_clear)
   );
 
-  // A job that leaves its channel inside the block it read is followed by
-  // another job on that block, so the lag given at its dispatch grows by one
-  logic [LAG_W-1:0] reread_lag;
+  // A START job that held back its block's last sample is followed by
+  // another job on that block, so the lag given at its dispatch grows by
+  // one. The step is added in each channel's own update, so that no lag is
+  // read through a channel select.
+  logic [NUM_CHANNELS-1:0] reread;
+
+  assign reread = (wb_commit && wb_reread) ? (NUM_CHANNELS'(1) << wb_index) : '0;
+
+  // Saturation of the lag steps
+  logic [NUM_CHANNELS-1:0] lag_full;
+  logic [NUM_CHANNELS-1:0] lag_one_short;
 
   always_comb begin
-    logic [LAG_W-1:0] lag_now;
-    lag_now = lag[wb_index];
-    if (band_first_any[band_q[wb_index]]) begin
-      lag_now = '0;
-    end else if (complete_any[band_q[wb_index]] && lag_now != LAG_MAX) begin
-      lag_now = lag_now + 1'b1;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      lag_full[channel]      = lag[channel] == LAG_MAX;
+      lag_one_short[channel] = lag[channel] == LAG_MAX - 1'b1;
     end
-    reread_lag = (lag_now == LAG_MAX) ? LAG_MAX : lag_now + 1'b1;
   end
 
   // The updates run in reset too, and the reset below overrides them, so
   // that the reset is not an enable of the update logic
   always_ff @(posedge clk) begin
-    // Lag follows block completions
+    // Lag follows block completions and re-read blocks
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (band_first_any[band_q[channel]]) begin
-        lag_q[channel] <= '0;
-      end else if (complete_any[band_q[channel]] && $signed(lag[channel]) != LAG_MAX) begin
-        lag_q[channel] <= lag[channel] + 1'b1;
+        lag_q[channel] <= LAG_W'(reread[channel]);
+      end else if ((complete_any[band_q[channel]] || reread[channel]) && !lag_full[channel]) begin
+        if (complete_any[band_q[channel]] && reread[channel] && !lag_one_short[channel]) begin
+          lag_q[channel] <= lag[channel] + LAG_W'(2);
+        end else begin
+          lag_q[channel] <= lag[channel] + 1'b1;
+        end
       end else begin
         lag_q[channel] <= lag[channel];
       end
@@ -307,16 +327,23 @@ module kg_sched_flags
     if (f_dispatch || f_cancel) begin
       lag_q[f_index] <= f_lag;
     end
-    if (f_cancel) begin
+    if (f_cancel || f_report) begin
       held_q[f_index] <= 1'b0;
+    end
+
+    // A stage applied at the end of a block is reported before the next
+    // dispatch. A report that found the request queue full is tried again.
+    if (report_sent) begin
+      applied_ahead_q[f_index] <= 1'b0;
+    end
+    if (started) begin
+      applied_ahead_q[started_index] <= 1'b0;
     end
 
     // Write-back
     if (wb_commit) begin
       held_q[wb_index] <= 1'b0;
-      if (wb_reread) begin
-        lag_q[wb_index] <= reread_lag;
-      end
+      applied_ahead_q[wb_index] <= wb_applied_ahead;
       if (wb_overrun) begin
         halting_q[wb_index]   <= 1'b1;
         halt_kind_q[wb_index] <= HALT_OVERRUN;
@@ -439,6 +466,7 @@ module kg_sched_flags
       slew_loop_q     <= '0;
       loop_pending_q  <= '0;
       loop_written_q  <= '0;
+      applied_ahead_q <= '0;
       stop_at_start_q <= '0;
     end
 
