@@ -98,7 +98,7 @@ endfunction
 // One primary period an epoch at the sub-band's largest code rate, from
 // chip 0 with no fraction, so every epoch is one block. The loop entries
 // have no DLL gain and the aiding is zero, so tracking keeps the code rate.
-function automatic void aligned_words(input int band, input bit tracking,
+function automatic void command_channel_words(input int band, input bit tracking,
                                       output channel_words_t words);
   random_channel_words(band, BAND_MIN_CHIPS[band], 1, BAND_MAX_CODE_RATE[band], CODE_WORDS_RANDOM,
                        words);
@@ -113,7 +113,7 @@ task automatic aligned_start(input int channel, input int band, input longint un
                              input logic [31:0] epoch, input bit tracking);
   channel_words_t words;
 
-  aligned_words(band, tracking, words);
+  command_channel_words(band, tracking, words);
   loop_watch[channel] = 1'b1;
   loop_written_epoch[channel] = -1;
   foreach (words[word]) kgl_stream_config(channel, word, words[word]);
@@ -698,7 +698,7 @@ task automatic aligned_start_run(input int run, output int channels[$]);
   end
 endtask
 
-task automatic aligned_run(input int run, input int ending, output bit ok);
+task automatic command_run(input int run, input int ending, output bit ok);
   int channels[$];
   string what = $sformatf("run %0d, ended by %s", run, ENDING_NAME[ending]);
 
@@ -785,7 +785,7 @@ task automatic test_aligned_commands();
   foreach (aligned_channel_overruns[channel]) aligned_channel_overruns[channel] = 0;
 
   for (int run = 0; run < ALIGNED_RUNS; run++) begin
-    aligned_run(run, endings[run], ok);
+    command_run(run, endings[run], ok);
     if (!ok) return;
   end
 
