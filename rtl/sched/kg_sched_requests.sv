@@ -41,14 +41,19 @@ module kg_sched_requests
 );
 
   localparam int REQUEST_W = $bits(stage_request_e) + CHANNEL_W + EPOCH_W;
+  localparam int REQUEST_DEPTH = 4;
+  localparam int COUNT_W = $clog2(REQUEST_DEPTH + 1);
 
   logic [REQUEST_W-1:0] push_data;
   logic [REQUEST_W-1:0] pop_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [          2:0] count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  COUNT_W-1:0] count;
+  logic                 report_room;
 
-  assign report_grant = report_valid && queue_ready && !report_drop;
+  // A report leaves the last entry to the write-back, whose take waits for
+  // a free entry. Reports that fill the queue would hold finished jobs in
+  // their engine slots.
+  assign report_room = count < COUNT_W'(REQUEST_DEPTH - 1);
+  assign report_grant = report_valid && report_room && !report_drop;
   assign control_grant = control_valid && queue_ready && !report_valid;
   assign push = report_grant || control_grant || wb_push;
 
@@ -67,7 +72,7 @@ module kg_sched_requests
 
   kg_fifo #(
       .WIDTH(REQUEST_W),
-      .DEPTH(4)
+      .DEPTH(REQUEST_DEPTH)
   ) request_fifo_inst (
       .clk     (clk),
       .rst_n   (rst_n),
