@@ -42,17 +42,17 @@ module kg_sched_requests
 
   localparam int REQUEST_W = $bits(stage_request_e) + CHANNEL_W + EPOCH_W;
   localparam int REQUEST_DEPTH = 4;
-  localparam int COUNT_W = $clog2(REQUEST_DEPTH + 1);
+  localparam int LEVEL_W = $clog2(REQUEST_DEPTH + 1);
 
   logic [REQUEST_W-1:0] push_data;
   logic [REQUEST_W-1:0] pop_data;
-  logic [  COUNT_W-1:0] count;
+  logic [  LEVEL_W-1:0] count;
   logic                 report_room;
 
   // A report leaves the last entry to the write-back, whose take waits for
   // a free entry. Reports that fill the queue would hold finished jobs in
   // their engine slots.
-  assign report_room = count < COUNT_W'(REQUEST_DEPTH - 1);
+  assign report_room = count < LEVEL_W'(REQUEST_DEPTH - 1);
   assign report_grant = report_valid && report_room && !report_drop;
   assign control_grant = control_valid && queue_ready && !report_valid;
   assign push = report_grant || control_grant || wb_push;
