@@ -569,6 +569,10 @@ function automatic void aligned_check_commands(input int channel, input int reas
     stopped_ok = (reason == STOP_COMMAND) ? command.target > stop_epoch :
         command.target >= stop_epoch;
 
+    // A push that came after the stop record was queued meets the entry
+    // checks of an idle channel, and the held ring can hide that stop
+    if (status == STATUS_OUT_OF_ORDER && stopped_ok && reason != 0) status = STATUS_STOPPED;
+
     if (status == STATUS_STOPPED && !stopped_ok) begin
       fail($sformatf("%s: STOPPED, with the channel stopped at epoch e0 + %0d (reason %0d)", what,
                      stop_epoch, reason));
