@@ -478,7 +478,10 @@ the epoch after. The next dispatch then carries that stage and the loop
 update of the same epoch, so the next job can close its epoch on the block's
 last sample as well, and every block of the channel is read by one job.
 The pick treats such a channel like any ready one, and the answer clears its
-outstanding flag as for any stage request. A stage that stops the channel is
+outstanding flag as for any stage request. The report enters the stage
+request queue ahead of the sequencer and the write-back, but never takes its
+last free entry, which is left to the write-back. A report that finds no
+room is dropped like a cancel and sent at the channel's next pick. A stage that stops the channel is
 not deferred: the job ends with the stop, and the stop sequence reports the
 stage with it.
 

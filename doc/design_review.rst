@@ -483,3 +483,73 @@ the records emitted before it, and a stop waits for that answer. For the same
 reason a held stage answer never reaches an idle channel or a later run of
 it. ``top_queue_held_restart`` runs the first case, and the assertions
 ``a_stop_after_answer`` and ``a_request_after_result`` check both.
+
+4 Review of the epoch end on a block's last sample
+===================================================
+
+An epoch that ends on the last sample of a block is closed by that block's
+job, and the report of the next epoch's stage waits until the channel's next
+block is complete, so that each block is read by one job. The start lag of a
+channel that becomes active as its sub-band's first block completes was
+changed at the same time. The change was reviewed from the requirements,
+``doc/architecture.rst`` sections 4 and 12 and the channel, command and
+record sections of ``doc/interface.rst``, by hand. The findings are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 16 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 28
+     - A STOP staged for the epoch after the block end would wait for the
+       next block before its APPLIED record, so a timebase closed after the
+       STOP would leave the channel active after its FINAL dump.
+     - Serious
+     - None needed in the design, which ends the job with the stop and
+       reports the stage in the stop sequence. Section 4.3 of
+       ``doc/architecture.rst`` now says so.
+     - ``sched_block_epochs``, ``corr_block_run_l8``,
+       ``top_aligned_commands``
+     - passing
+   * - 29
+     - A restart or overrun on the first sample of an epoch whose commands
+       were applied at the block end before it can come before or after
+       their report, so the same dumps can end with APPLIED or STOPPED.
+     - Specification gap
+     - Section 4.10 states that either outcome can occur.
+     - ``top_aligned_commands``,
+       ``top_aligned_commands_layout``
+     - passing
+   * - 30
+     - Slews staged for one epoch on all 128 channels, with 16,383-chip
+       codes and the chip index near the end, are positioned one after
+       another for up to 131,072 cycles, more than the 100,723 cycles of
+       the intact window.
+     - Minor
+     - None. This holds for any epoch end, not only at a block end, and is
+       listed in the README's known issues.
+     - None
+     - open
+   * - 31
+     - A START that becomes active in the cycle of its sub-band's first
+       completion, or the cycle after, had its lag written over the reset
+       of that completion, so it waited about 128 blocks and then overran.
+     - Serious
+     - The start lag is worked out against the ring state of the cycle in
+       which it is written.
+     - ``sched_start_first``,
+       ``top_start_first_block``
+     - passing
+
+Two further cases were worked and showed no fault. A channel whose lag the
+first completion resets to 0 while its start block is still ahead is picked
+once and cancelled, because stage E tests the block against the ring. A job
+that waits behind another while its block leaves the intact window cannot
+dump overwritten samples, because every word is checked before it is
+correlated.

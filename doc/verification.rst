@@ -138,7 +138,9 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
        stand-ins for the command queue and the engines
      - Channel window, intact-window edge, class order, slews, stage
        merge, stops, four engines at once, random traffic, timebase restart,
-       engine counters
+       engine counters, starts swept across a sub-band's first completion,
+       epochs that end on every block's last sample with their deferred
+       reports, overruns, restarts and a full request queue
    * - ``tb_codemem``
      - ``kg_codemem``
      - Memory model in the testbench
@@ -154,8 +156,9 @@ folders under ``dv/unit/``, with ``tb_codemem`` beside ``tb_sched``.
      - ``kg_corr`` with ``kg_replica``
      - ``corr_ref.c``
      - Random codes, modulations and tap offsets, rate, tap, slew and stop
-       commands on random epochs, TICs, an overwritten block, epochs ending
-       at a block end and jobs held back one sample before such an end,
+       commands on random epochs, TICs, an overwritten block, long runs of
+       epochs ending at a block end with their cost per block, START jobs
+       held back one sample before such an end and TICs on that sample,
        timebase restart and core reset, four and eight lanes
    * - ``tb_loop``
      - ``kg_loop``
@@ -1374,6 +1377,21 @@ this specification, and each has rows of its own.
        such an epoch end and STOPs at one
      - ``top_epoch_end_loop``, ``top_epoch_end_loop_layout``,
        ``top_epoch_end_loop_seed479``
+   * - Commands for c + 1 to c + 4 pushed at random delays after block
+       completions, STOPs, ring holds, overruns and restarts, with every
+       epoch ending on a block's last sample
+     - ``top_aligned_commands``, ``top_aligned_commands_layout``,
+       ``top_aligned_commands_seed499``
+   * - Engine occupancy with every epoch ending on a block's last sample,
+       against the same channels with every epoch ending mid-block
+     - ``top_occupancy_aligned``, ``top_occupancy_aligned_layout``,
+       ``top_occupancy_aligned_acq``, ``corr_block_cost_l8``,
+       ``corr_block_cost_l4``
+   * - A START that becomes active in the cycles around its sub-band's
+       first block completion in the timebase
+     - ``sched_start_first``, ``sched_start_first_e2_ch128``,
+       ``top_start_first_block``, ``top_start_first_block_seed499``,
+       ``top_start_first_block_layout``
    * - Restarts behind a held measurement ring
      - ``time_timebase_held``, ``time_timebase_held_random``,
        ``top_time_restart_held``

@@ -166,18 +166,20 @@ hold by 2.2 ps at the fast corner.
 
 ## Known issues
 
-- A channel whose epoch has no sample yet when its job begins (a START, or
-  the epoch after one that ended on a block's last sample) stops that job
-  before the block's last sample if its epoch ends there, and reads the
-  block again for that one sample. A channel whose epochs are exactly 1,024
-  samples and aligned to the blocks therefore takes two jobs per block. The
-  occupancy rows do not run such channels, so the engine load of many of
-  them was reasoned, not measured.
-  No engine unit row sends a TIC on a held-back sample, and the scheduler
-  unit rows do not restart exactly between the job that ends such an epoch
-  and the next. The top-level rows `top_epoch_end_restart`,
-  `top_epoch_end_overrun` and `top_epoch_end_loop` restart or overrun
-  around such epochs at random.
+- A START job whose start epoch ends on the last sample of its block stops
+  before that sample, and a second job on the same block closes the epoch,
+  because the START job carries only the start epoch's stage. Every later
+  block of a channel is read by one job (`sched_block_epochs*`,
+  `corr_block_run_*`). The deferred report of a stage applied at a block
+  end is sent when the channel's next block is complete, so aligned
+  channels wait for one command-queue answer per block before their
+  dispatch. `top_occupancy_aligned` shows no engine cost from it, but the
+  answer rate of the queue was not measured alone, and the per-engine check
+  of that row takes the epoch ends as split evenly between the engines.
+- Slews staged for one epoch on every channel are positioned one after
+  another, up to about 1,024 cycles each, so 128 L5/E5a channels with
+  16,383-chip codes slewed at one epoch can take longer than the ring's
+  intact window. This was worked out by hand and not run.
 - The command queue takes a channel as idle two cycles after the
   scheduler queues its stop record, so a push in those two cycles still
   finds it active. Firmware cannot have read the record by then, because
@@ -191,7 +193,10 @@ hold by 2.2 ps at the fast corner.
 - The channel model takes the sample of a TIMEBASE or OVERRUN stop that
   the design reports earlier than a STOP the model applied, without
   judging it, because behind a held ring or in a block a restart left
-  incomplete the specification allows the earlier stop.
+  incomplete the specification allows the earlier stop. For a command of
+  the epoch such a stop names, when no sample of that epoch was read, the
+  model takes the APPLIED or LATE status the design reported before the
+  stop record, which section 4.10 allows.
 - Two points of the specification were found unclear while writing the
   top-level rows and are not settled in it. `RING_NEWEST` reads 0 both
   before any block of a timebase completes and when block 0 is the newest
@@ -294,13 +299,15 @@ hold by 2.2 ps at the fast corner.
   57 for a set 60, double precision 56.66). With the shorter window shift
   the fixed-point result is within 1.69 dB of double precision over 160
   windows (`loop_cn0_low`).
-- Commands naming the epoch after the one in progress are always LATE,
-  because the commands of epoch x are staged when the channel begins x - 1,
-  as section 5.3 allows. Commands two epochs ahead come back APPLIED
-  (`top_channel_near_commands`), which reads `CH_EPOCH` while the channels
-  are stalled to know the epoch in progress. STARTs are taken one at a
-  time, and each can wait about 1,030 core cycles for its code position
-  (section 4.7), so a START pushed behind others waits for theirs.
+- Commands naming the epoch after the one in progress are LATE once the
+  channel has read a sample of the epoch in progress, or, for an epoch that
+  begins on a block's first sample, once that block is complete, because the
+  commands of epoch x are staged then, as section 5.3 allows. Commands two
+  epochs ahead come back APPLIED (`top_channel_near_commands`,
+  `top_aligned_commands`), which read `CH_EPOCH` or `RING_NEWEST` to bound
+  c. STARTs are taken one at a time, and each can wait about 1,030 core
+  cycles for its code position (section 4.7), so a START pushed behind
+  others waits for theirs.
 - The spectrum of a code at two samples a chip and 16,384 points keeps only
   5 to 6 bits after the training frame, and detection was scored at four
   samples a chip and 4,096 points. A constant code can saturate the second
