@@ -91,6 +91,7 @@ that produced it.
 |--------|-------------|----------|-------------------------|
 | Prompt against double-precision correlation | within 0.1 dB | 0.0349 dB worst over 17 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Occupancy and overrun, 128 L5/E5a channels over 5 ms, no acquisition job | at most 80%, no overrun | 58.6% on each engine, no overrun | `make test` (`top_occupancy`) |
+| Occupancy with 1,024-sample epochs that all end on a block's last sample (run B), against the same channels with every epoch ending mid-block (run A), over three blocks | at most 80%, no overrun, and at most one engine cycle more per epoch end than run A | 128 channels: run B OCC_B (run A OCC_A), OCC_PER cycles more per epoch end, no overrun. 32 channels, one engine: OCC_LAYOUT, which misses by 2 cycles (known issues). With captures on the ring: OCC_ACQ | `make test` (`top_occupancy_aligned`, `top_occupancy_aligned_layout`, `top_occupancy_aligned_acq`) |
 | The same with every channel in tracking mode | at most 80%, no overrun | 58.7% on each engine, no overrun | `make test` (`top_loop_occupancy`) |
 | The same with back-to-back captures and searches on the L5/E5a ring | at most 80%, no overrun | 59.3% and 58.7%, no overrun | `make test` (`top_acq_occupancy`) |
 | 41-bin, 16,384-point, four-block search, counted by `ACQ_CYCLES` | at least 1.8 samples a cycle | 1.952 (1,376,566 cycles) | `make test` (`top_acq_throughput`, also `acq_engine_throughput`) |
@@ -104,10 +105,10 @@ that produced it.
 | Front end and mitigation against the C model | bit-exact | bit-exact | `make test` (`dfe_*`, `mitig_*`, `top_sample_*`, `top_notch_*`) |
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
-| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned) | `make test` (`corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +179 ps (987,212 cells): +29 ps beyond the 150 ps setup margin of the constraints, on the engine's job preparation | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +23.6 ps, that is -126.4 ps against the period less the 150 ps setup margin, on the replica window's data room count | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,058 cells) | `make gates` |
+| Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned), and 1 for an end on a block's last sample with one job per block | `make test` (`corr_block_cost_l8`, `corr_block_cost_l4`, `corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +181 ps (987,193 cells): +31 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -43.9 ps, that is -193.9 ps against the period less the 150 ps setup margin, from the core reset port through the PPS command crossing's ready into the PPS step sum (known issues) | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,922 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
@@ -125,10 +126,10 @@ is wiring. The two transforms are compared with a 10 GB budget
 as in `syn/constraints.sdc`. The runs gave the results in the following
 table, with slack in picoseconds. Each unit was run in one of several
 checkouts taken during this tree's work, and the synthesized files of every
-unit are the same in that checkout as in this tree. The engine, the
-scheduler, the loop and the mitigation were laid out again after the
-epoch-end mend and the timing changes of the replica window, the loop's
-multipliers and the notch products. The command queue was laid out after
+unit are the same in that checkout as in this tree. The engine and the
+scheduler were laid out again after the mends of the block-end epoch and of
+the start lag, and the loop and the mitigation after the timing changes of
+their multipliers and the notch products. The command queue was laid out after
 the mend of the idle channel after its stop record. The other 21 units were
 not laid out again, because none of their RTL changed apart from a new
 signal in the stage interface (`kg_if_stage`), which they do not use. The scheduler is
@@ -144,10 +145,10 @@ hold by 2.2 ps at the fast corner.
 | `kg_regs` | 32,819 | +573.0 | +796.3 | +43.5 | +12.2 | 0 | equivalent | pass |
 | `kg_dma` | 23,161 | +209.0 | +420.9 | +14.5 | +15.9 | 0 | equivalent | pass |
 | `kg_cmdq` | 28,589 | +268.7 | +741.5 | +64.4 | +20.7 | 0 | equivalent | pass |
-| `kg_sched` | 76,863 | +90.0 | +339.5 | +27.3 | +11.9 | 0 | equivalent | pass |
+| `kg_sched` | 77,442 | +35.0 | +299.2 | +42.9 | +13.5 | 0 | equivalent | pass |
 | `kg_loop` | 58,748 | +135.0 | +365.7 | +30.0 | +14.9 | 0 | equivalent | pass |
 | `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
-| `kg_corr` | 123,528 | +247.8 | +419.5 | +30.2 | +18.4 | 0 | equivalent | pass |
+| `kg_corr` | 123,206 | +152.2 | +424.1 | +25.0 | +18.9 | 0 | equivalent | pass |
 | `kg_acq_glue` | 1,670 | +422.8 | +554.9 | +69.1 | +46.8 | 0 | equivalent | pass |
 | `kg_clear_tree` (26 copies) | 52 | +1,058.8 | +1,152.7 | +54.5 | +55.3 | 0 | equivalent | pass |
 | `kg_acq_control_path` | 13,108 | +351.0 | +478.7 | +22.2 | +15.7 | 0 | equivalent | pass |
@@ -176,6 +177,17 @@ hold by 2.2 ps at the fast corner.
   dispatch. `top_occupancy_aligned` shows no engine cost from it, but the
   answer rate of the queue was not measured alone, and the per-engine check
   of that row takes the epoch ends as split evenly between the engines.
+- `top_occupancy_aligned_layout` fails (known-fail). With 32 channels on
+  one engine, run B takes 12,882 busy cycles against run A's 12,784 plus
+  one per epoch end (96), or 1.02 cycles per epoch end. A job whose epoch
+  ends on its block's last sample writes the dump in its last pass, and its
+  write-back waits one cycle more for that record to leave the engine. The
+  wait is hidden behind the next job, except after the last job of each
+  block. With 128 channels on two engines the row passes (0.99). A change
+  that took records into the engine's queue a stage earlier removed the
+  cycle (12,879), but with it `top_random_mix_tic_seed413` left a channel
+  running after its STOP, and the cause was not found, so the change was
+  not taken.
 - Slews staged for one epoch on every channel are positioned one after
   another, up to about 1,024 cycles each, so 128 L5/E5a channels with
   16,383-chip codes slewed at one epoch can take longer than the ring's
@@ -214,8 +226,13 @@ hold by 2.2 ps at the fast corner.
 - `make synth` of the whole top (987,212 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  layout estimate meets 575 MHz by 179 ps, and the netlist as written by
-  23.6 ps, on the replica window's data room count (`count_room_q`). The
+  layout estimate meets 575 MHz by 181 ps. The netlist as written misses it
+  by 43.9 ps on a path from the core reset port, through the ready of the
+  PPS command crossing (which is low in reset) and the PPS link's load, into
+  its step sum, where synthesis folded the load into the adder's operands.
+  Neither unit on that path changed since the previous run, which met by
+  23.6 ps on the replica window's data room count, and the time unit meets
+  after layout (`make pnr`). The RTL of that path was not changed. The
   unit constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`)
   carry no such margin, and their units were not synthesized alone on this
   tree apart from `make pnr`. Results of nearly the same RTL have moved by
