@@ -1311,7 +1311,12 @@ task automatic mix_stop_all(output bit ok);
     if (mix_running(channel) && !mix_stop_live(channel)) begin
       logic [1:0] resp;
 
-      mix_push(channel, OPCODE_STOP, 0, longint'(epoch_bound(channel)) + 2, 64'd0, MIX_FAR, resp);
+      // The STOP names an epoch no earlier than the channel's newest
+      // accepted command, so that the order check of section 5.2 takes it
+      longint target = longint'(epoch_bound(channel)) + 2;
+
+      if (target < mix_prev_epoch[channel]) target = mix_prev_epoch[channel];
+      mix_push(channel, OPCODE_STOP, 0, target, 64'd0, MIX_FAR, resp);
     end
   end
   foreach (mix_used[k]) begin
