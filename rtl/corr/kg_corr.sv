@@ -431,6 +431,9 @@ module kg_corr
   logic                                              final_valid;
   pass_t                                             final_pass;
   logic  [ TAPS-1:0][     1:0][ACC_W-1:0]            accumulators;
+  logic                                              early_valid;
+  pass_t                                             early_pass;
+  logic  [ TAPS-1:0][     1:0][ACC_W-1:0]            early_accumulators;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_initial
     assign initial_accumulators[slot] = slot_context_q[slot].accumulators;
@@ -450,7 +453,10 @@ module kg_corr
       .initial_accumulators(initial_accumulators),
       .final_valid         (final_valid),
       .final_pass          (final_pass),
-      .accumulators        (accumulators)
+      .accumulators        (accumulators),
+      .early_valid         (early_valid),
+      .early_pass          (early_pass),
+      .early_accumulators  (early_accumulators)
   );
 
   // ==========================================================================
@@ -460,39 +466,42 @@ module kg_corr
   kg_corr_output #(
       .RECORD_DEPTH(RECORD_DEPTH)
   ) output_stage (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (clear),
-      .dumps            (dumps),
-      .writeback        (writeback),
-      .slot_state_q     (slot_state_q),
-      .slot_channel_q   (slot_channel_q),
-      .slot_cfg_q       (slot_cfg_q),
-      .slot_tic_sample_q(slot_tic_sample_q),
-      .slot_bad         (slot_bad),
-      .state_valid      (state_valid),
-      .state_pass       (state_pass),
-      .state_phase      (state_phase),
-      .final_valid      (final_valid),
-      .final_pass       (final_pass),
-      .accumulators     (accumulators),
-      .dump_epoch       (dump_epoch),
-      .dump_count       (dump_count),
-      .dump_last        (dump_last),
-      .dump_flags       (dump_flags),
-      .tic_epoch        (tic_epoch),
-      .tic_code_rate    (tic_code_rate),
-      .tic_carrier_rate (tic_carrier_rate),
-      .tic_latched      (tic_latched),
-      .boundary_seen    (boundary_seen),
-      .result           (result),
-      .result_used      (result_used),
-      .result_stopped   (result_stopped),
-      .result_pilot_q   (result_pilot_q),
-      .result_data_q    (result_data_q),
-      .record_pop       (record_pop),
-      .drained          (drained),
-      .written          (written)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .dumps             (dumps),
+      .writeback         (writeback),
+      .slot_state_q      (slot_state_q),
+      .slot_channel_q    (slot_channel_q),
+      .slot_cfg_q        (slot_cfg_q),
+      .slot_tic_sample_q (slot_tic_sample_q),
+      .slot_bad          (slot_bad),
+      .state_valid       (state_valid),
+      .state_pass        (state_pass),
+      .state_phase       (state_phase),
+      .early_valid       (early_valid),
+      .early_pass        (early_pass),
+      .early_accumulators(early_accumulators),
+      .final_valid       (final_valid),
+      .final_pass        (final_pass),
+      .accumulators      (accumulators),
+      .dump_epoch        (dump_epoch),
+      .dump_count        (dump_count),
+      .dump_last         (dump_last),
+      .dump_flags        (dump_flags),
+      .tic_epoch         (tic_epoch),
+      .tic_code_rate     (tic_code_rate),
+      .tic_carrier_rate  (tic_carrier_rate),
+      .tic_latched       (tic_latched),
+      .boundary_seen     (boundary_seen),
+      .result            (result),
+      .result_used       (result_used),
+      .result_stopped    (result_stopped),
+      .result_pilot_q    (result_pilot_q),
+      .result_data_q     (result_data_q),
+      .record_pop        (record_pop),
+      .drained           (drained),
+      .written           (written)
   );
 
   // ==========================================================================

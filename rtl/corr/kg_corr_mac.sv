@@ -23,7 +23,12 @@ module kg_corr_mac
 
     output logic                             final_valid,
     output pass_t                            final_pass,
-    output logic  [TAPS-1:0][1:0][ACC_W-1:0] accumulators
+    output logic  [TAPS-1:0][1:0][ACC_W-1:0] accumulators,
+
+    // Stage I
+    output logic                             early_valid,
+    output pass_t                            early_pass,
+    output logic  [TAPS-1:0][1:0][ACC_W-1:0] early_accumulators
 );
 
   localparam int GROUPS_PER_WORD = LANES_PER_WORD / NUM_LANES;
@@ -287,8 +292,10 @@ module kg_corr_mac
   // The accumulators are carry-split. Stage J adds the lower halves and
   // stage K the upper halves with the carry. At stage K the upper halves and
   // the lower halves saved at stage J hold the sum of every pass ahead of the
-  // one in stage K, which is what a dump or a write-back at that pass reads.
-  // A lane pass that opens an epoch adds to cleared accumulators.
+  // one in stage K, which is what a write-back at that pass reads. The next
+  // upper halves with the lower halves give the same sums one stage earlier,
+  // for the pass in stage I, which is where the records are taken. A lane
+  // pass that opens an epoch adds to cleared accumulators.
   localparam int LOW_W = ACC_W / 2;
   localparam int HIGH_W = ACC_W - LOW_W;
 
@@ -334,17 +341,20 @@ module kg_corr_mac
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (k_valid_q) begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
-          logic [HIGH_W-1:0] loaded;
-          loaded = initial_accumulators[k_pass_q.slot][tap][part][ACC_W-1:LOW_W];
+  logic [TAPS-1:0][1:0][HIGH_W-1:0] high_next;
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int part = 0; part < 2; part++) begin
+        logic [HIGH_W-1:0] loaded;
+        loaded = initial_accumulators[k_pass_q.slot][tap][part][ACC_W-1:LOW_W];
+        high_next[tap][part] = high_q[tap][part];
+        if (k_valid_q) begin
           case (k_pass_q.op)
-            OP_LOAD: high_q[tap][part] <= loaded;
-            OP_BOUNDARY: high_q[tap][part] <= '0;
+            OP_LOAD: high_next[tap][part] = loaded;
+            OP_BOUNDARY: high_next[tap][part] = '0;
             OP_LANES: begin
-              high_q[tap][part] <= (k_pass_q.epoch_start ? '0 : high_q[tap][part]) +
+              high_next[tap][part] = (k_pass_q.epoch_start ? '0 : high_q[tap][part]) +
                   (k_negative_q[tap][part] ? '1 : '0) + HIGH_W'(k_carry_q[tap][part]);
             end
             default: ;
@@ -354,15 +364,22 @@ module kg_corr_mac
     end
   end
 
+  always_ff @(posedge clk) begin
+    high_q <= high_next;
+  end
+
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
       for (int part = 0; part < 2; part++) begin
-        accumulators[tap][part] = {high_q[tap][part], k_low_q[tap][part]};
+        accumulators[tap][part]       = {high_q[tap][part], k_low_q[tap][part]};
+        early_accumulators[tap][part] = {high_next[tap][part], low_q[tap][part]};
       end
     end
   end
 
   assign final_valid = k_valid_q;
   assign final_pass  = k_pass_q;
+  assign early_valid = i_valid_q;
+  assign early_pass  = i_pass_q;
 
 endmodule

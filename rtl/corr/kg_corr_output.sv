@@ -26,6 +26,9 @@ module kg_corr_output
     input logic                              state_valid,
     input pass_t                             state_pass,
     input phase_t                            state_phase,
+    input logic                              early_valid,
+    input pass_t                             early_pass,
+    input logic   [TAPS-1:0][1:0][ACC_W-1:0] early_accumulators,
     input logic                              final_valid,
     input pass_t                             final_pass,
     input logic   [TAPS-1:0][1:0][ACC_W-1:0] accumulators,
@@ -119,43 +122,49 @@ module kg_corr_output
     return record;
   endfunction
 
+  // Records enter the queue from stage I, a stage ahead of the job end in
+  // stage K. A dump at the end of a job is then offered in the cycle that the
+  // job drains and can be taken in that cycle, which lets the write-back
+  // leave a cycle sooner.
   logic                      record_push;
   logic [      RECORD_W-1:0] record_data;
   // Record passes take their entry when they are issued, so the queue
   // always has room when they arrive.
   logic                      unused_push_ready;
   logic [RECORD_COUNT_W-1:0] record_count;
+  logic                      record_slot;
   logic                      final_slot;
-  logic [        BAND_W-1:0] final_band;
-  logic [       COUNT_W-1:0] final_tic_count;
+  logic [        BAND_W-1:0] record_band;
+  logic [       COUNT_W-1:0] record_tic_count;
 
+  assign record_slot = early_pass.slot;
   assign final_slot = final_pass.slot;
-  assign final_band = slot_cfg_q[final_slot].band;
-  assign final_tic_count = slot_tic_sample_q[final_slot] << decim_shift(band_e'(final_band));
+  assign record_band = slot_cfg_q[record_slot].band;
+  assign record_tic_count = slot_tic_sample_q[record_slot] << decim_shift(band_e'(record_band));
 
-  assign record_push = final_valid && ((final_pass.op == OP_CAPTURE) ||
-      (((final_pass.op == OP_BOUNDARY) || (final_pass.op == OP_LANES)) && final_pass.dump));
-  assign record_data = (final_pass.op == OP_CAPTURE) ? tic_record(
-      final_band,
-      slot_channel_q[final_slot],
-      final_tic_count,
-      tic_epoch[final_slot],
-      tic_phase_q[final_slot].period,
-      tic_phase_q[final_slot].chip,
-      tic_phase_q[final_slot].pilot_secondary,
-      tic_phase_q[final_slot].fraction,
-      tic_phase_q[final_slot].carrier_phase,
-      tic_phase_q[final_slot].carrier_cycles,
-      tic_code_rate[final_slot],
-      tic_carrier_rate[final_slot]
+  assign record_push = early_valid && ((early_pass.op == OP_CAPTURE) ||
+      (((early_pass.op == OP_BOUNDARY) || (early_pass.op == OP_LANES)) && early_pass.dump));
+  assign record_data = (early_pass.op == OP_CAPTURE) ? tic_record(
+      record_band,
+      slot_channel_q[record_slot],
+      record_tic_count,
+      tic_epoch[record_slot],
+      tic_phase_q[record_slot].period,
+      tic_phase_q[record_slot].chip,
+      tic_phase_q[record_slot].pilot_secondary,
+      tic_phase_q[record_slot].fraction,
+      tic_phase_q[record_slot].carrier_phase,
+      tic_phase_q[record_slot].carrier_cycles,
+      tic_code_rate[record_slot],
+      tic_carrier_rate[record_slot]
   ) : dump_record(
-      final_band,
-      slot_channel_q[final_slot],
-      dump_flags[final_slot],
-      dump_epoch[final_slot],
-      dump_count[final_slot],
-      dump_last[final_slot],
-      accumulators
+      record_band,
+      slot_channel_q[record_slot],
+      dump_flags[record_slot],
+      dump_epoch[record_slot],
+      dump_count[record_slot],
+      dump_last[record_slot],
+      early_accumulators
   );
 
   kg_fifo #(
@@ -180,7 +189,9 @@ module kg_corr_output
   // ==========================================================================
 
   // A write-back leaves after the records that entered the queue before its
-  // job ended, and write-backs leave in job order.
+  // job ended, and write-backs leave in job order. A record taken in the
+  // drain cycle is not counted. The count is a register, so the write-back
+  // is offered no sooner than the cycle after its last record is taken.
   logic [SLOTS-1:0][RECORD_COUNT_W-1:0] records_ahead_q;
   logic                                 write_slot_q;
 
@@ -240,6 +251,6 @@ module kg_corr_output
 
 
   logic unused_fields;
-  assign unused_fields = ^{state_pass, final_pass, tic_phase_q};
+  assign unused_fields = ^{state_pass, final_pass, early_pass, tic_phase_q};
 
 endmodule
