@@ -91,7 +91,7 @@ that produced it.
 |--------|-------------|----------|-------------------------|
 | Prompt against double-precision correlation | within 0.1 dB | 0.0349 dB worst over 17 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Occupancy and overrun, 128 L5/E5a channels over 5 ms, no acquisition job | at most 80%, no overrun | 58.6% on each engine, no overrun | `make test` (`top_occupancy`) |
-| Occupancy with 1,024-sample epochs that all end on a block's last sample (run B), against the same channels with every epoch ending mid-block (run A), over three blocks | at most 80%, no overrun, and at most one engine cycle more per epoch end than run A | 128 channels: run B OCC_B (run A OCC_A), OCC_PER cycles more per epoch end, no overrun. 32 channels, one engine: OCC_LAYOUT, which misses by 2 cycles (known issues). With captures on the ring: OCC_ACQ | `make test` (`top_occupancy_aligned`, `top_occupancy_aligned_layout`, `top_occupancy_aligned_acq`) |
+| Occupancy with 1,024-sample epochs that all end on a block's last sample (run B), against the same channels with every epoch ending mid-block (run A), over three blocks | at most 80%, no overrun, and at most one engine cycle more per epoch end than run A | 128 channels: run B OCC_B (run A OCC_A), OCC_PER cycles more per epoch end, no overrun. 32 channels, one engine: OCC_LAYOUT. With captures on the ring: OCC_ACQ | `make test` (`top_occupancy_aligned`, `top_occupancy_aligned_layout`, `top_occupancy_aligned_acq`) |
 | The same with every channel in tracking mode | at most 80%, no overrun | 58.7% on each engine, no overrun | `make test` (`top_loop_occupancy`) |
 | The same with back-to-back captures and searches on the L5/E5a ring | at most 80%, no overrun | 59.3% and 58.7%, no overrun | `make test` (`top_acq_occupancy`) |
 | 41-bin, 16,384-point, four-block search, counted by `ACQ_CYCLES` | at least 1.8 samples a cycle | 1.952 (1,376,566 cycles) | `make test` (`top_acq_throughput`, also `acq_engine_throughput`) |
@@ -148,7 +148,7 @@ hold by 2.2 ps at the fast corner.
 | `kg_sched` | 77,442 | +35.0 | +299.2 | +42.9 | +13.5 | 0 | equivalent | pass |
 | `kg_loop` | 58,748 | +135.0 | +365.7 | +30.0 | +14.9 | 0 | equivalent | pass |
 | `kg_codemem` | 2,458 | +271.6 | +434.6 | +63.4 | +16.6 | 0 | equivalent | pass |
-| `kg_corr` | 123,206 | +152.2 | +424.1 | +25.0 | +18.9 | 0 | equivalent | pass |
+| `kg_corr` | 122,881 | +202.1 | +419.2 | +28.8 | +18.8 | 0 | equivalent | pass |
 | `kg_acq_glue` | 1,670 | +422.8 | +554.9 | +69.1 | +46.8 | 0 | equivalent | pass |
 | `kg_clear_tree` (26 copies) | 52 | +1,058.8 | +1,152.7 | +54.5 | +55.3 | 0 | equivalent | pass |
 | `kg_acq_control_path` | 13,108 | +351.0 | +478.7 | +22.2 | +15.7 | 0 | equivalent | pass |
@@ -177,17 +177,6 @@ hold by 2.2 ps at the fast corner.
   dispatch. `top_occupancy_aligned` shows no engine cost from it, but the
   answer rate of the queue was not measured alone, and the per-engine check
   of that row takes the epoch ends as split evenly between the engines.
-- `top_occupancy_aligned_layout` fails (known-fail). With 32 channels on
-  one engine, run B takes 12,882 busy cycles against run A's 12,784 plus
-  one per epoch end (96), or 1.02 cycles per epoch end. A job whose epoch
-  ends on its block's last sample writes the dump in its last pass, and its
-  write-back waits one cycle more for that record to leave the engine. The
-  wait is hidden behind the next job, except after the last job of each
-  block. With 128 channels on two engines the row passes (0.99). A change
-  that took records into the engine's queue a stage earlier removed the
-  cycle (12,879), but with it `top_random_mix_tic_seed413` left a channel
-  running after its STOP, and the cause was not found, so the change was
-  not taken.
 - Slews staged for one epoch on every channel are positioned one after
   another, up to about 1,024 cycles each, so 128 L5/E5a channels with
   16,383-chip codes slewed at one epoch can take longer than the ring's
