@@ -106,9 +106,9 @@ that produced it.
 | TIC latch, completion, event and PPS records against the model | bit-exact | bit-exact | `make test` (`top_time_*`) |
 | Engine switch cost between blocks | at most 4 cycles | 3 cycles | `make test` (`corr_throughput_l8`, `corr_throughput_l4`) |
 | Epoch split, extra engine cycles per epoch end | 1 cycle | 1 at most with or without a slew, memory codes on a primary code wrap included (0 without a slew when the end is group-aligned), and 1 for an end on a block's last sample with one job per block | `make test` (`corr_block_cost_l8`, `corr_block_cost_l4`, `corr_split_l8`, `corr_split_l4`, `corr_split_slew_l8`, `corr_split_slew_l4`, `corr_split_slew_fast_l8`, `corr_split_slew_memory_l8`, `corr_split_memory_l8`, `corr_split_slew_memory_l4`, `corr_split_memory_latency_l8`) |
-| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +181 ps (987,193 cells): +31 ps beyond the 150 ps setup margin of the constraints, on the replica window's data source | `make synth` |
-| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | -43.9 ps, that is -193.9 ps against the period less the 150 ps setup margin, from the core reset port through the PPS command crossing's ready into the PPS step sum (known issues) | `make synth` (same run) |
-| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,922 cells) | `make gates` |
+| Core clock slack, default build with every unit, by the layout estimate with clock trees (slow corner) | 0 ps or more at 575 MHz | +161 ps (992,121 cells): +11 ps beyond the 150 ps setup margin of the constraints, from the MAC's stage I into the engine's record queue | `make synth` |
+| Core clock slack, default build, netlist as written before buffering | 0 ps or more at 575 MHz | +40.1 ps, that is -109.9 ps against the period less the 150 ps setup margin, from the core reset port into the scheduler's pick-stage band register | `make synth` (same run) |
+| Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,263 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
 | Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
@@ -215,13 +215,12 @@ hold by 2.2 ps at the fast corner.
 - `make synth` of the whole top (987,212 cells) is constrained with a
   setup margin of 150 ps on the core clock (`syn/constraints.sdc`), because
   synthesis keeps no margin of its own and trades spare time for area. The
-  layout estimate meets 575 MHz by 181 ps. The netlist as written misses it
-  by 43.9 ps on a path from the core reset port, through the ready of the
-  PPS command crossing (which is low in reset) and the PPS link's load, into
-  its step sum, where synthesis folded the load into the adder's operands.
-  Neither unit on that path changed since the previous run, which met by
-  23.6 ps on the replica window's data room count, and the time unit meets
-  after layout (`make pnr`). The RTL of that path was not changed. The
+  layout estimate meets 575 MHz by 161 ps, on the engine's record queue
+  input, and the netlist as written by 40.1 ps, on a path from the core
+  reset port. A run of the tree with records taken at the job end gave
+  -43.9 ps as written, on a path from the core reset port through the PPS
+  command crossing's ready into the PPS step sum, which no RTL change
+  touched, so the as-written figure moves with unrelated changes. The
   unit constraints of `make synth-unit` and `make pnr` (`syn/unit.sdc`)
   carry no such margin, and their units were not synthesized alone on this
   tree apart from `make pnr`. Results of nearly the same RTL have moved by
