@@ -91,7 +91,7 @@ that produced it.
 |--------|-------------|----------|-------------------------|
 | Prompt against double-precision correlation | within 0.1 dB | 0.0349 dB worst over 17 epochs | `make test` (`top_channel_prompt_accuracy`) |
 | Occupancy and overrun, 128 L5/E5a channels over 5 ms, no acquisition job | at most 80%, no overrun | 58.6% on each engine, no overrun | `make test` (`top_occupancy`) |
-| Occupancy with 1,024-sample epochs that all end on a block's last sample (run B), against the same channels with every epoch ending mid-block (run A), over three blocks | at most 80%, no overrun, and at most one engine cycle more per epoch end than run A | 128 channels: run B OCC_B (run A OCC_A), OCC_PER cycles more per epoch end, no overrun. 32 channels, one engine: OCC_LAYOUT. With captures on the ring: OCC_ACQ | `make test` (`top_occupancy_aligned`, `top_occupancy_aligned_layout`, `top_occupancy_aligned_acq`) |
+| Occupancy with 1,024-sample epochs that all end on a block's last sample (run B), against the same channels with every epoch ending mid-block (run A), over three blocks | at most 80%, no overrun, and at most one engine cycle more per epoch end than run A | 128 channels: run B 59.4% on each engine (run A 59.0% and 58.9%), 0.98 cycles more per epoch end, no overrun. 32 channels, one engine: 29.9% against 29.7%, 0.99 cycles. With captures on the L5/E5a ring: 59.9% and 59.4% against 59.8% and 59.0%, 0.61 cycles over both engines | `make test` (`top_occupancy_aligned`, `top_occupancy_aligned_layout`, `top_occupancy_aligned_acq`) |
 | The same with every channel in tracking mode | at most 80%, no overrun | 58.7% on each engine, no overrun | `make test` (`top_loop_occupancy`) |
 | The same with back-to-back captures and searches on the L5/E5a ring | at most 80%, no overrun | 59.3% and 58.7%, no overrun | `make test` (`top_acq_occupancy`) |
 | 41-bin, 16,384-point, four-block search, counted by `ACQ_CYCLES` | at least 1.8 samples a cycle | 1.952 (1,376,566 cycles) | `make test` (`top_acq_throughput`, also `acq_engine_throughput`) |
