@@ -1952,10 +1952,12 @@ that row has measured it, from the row's log.
        over 5 ms of samples and engine occupancy at most 80%, from the
        engine counters
      - ``make test``, row ``top_acq_occupancy``
-     - Measured: 59.3% and 58.6% and no overrun. Without acquisition,
+     - Measured: 59.3% and 58.7% and no overrun. Without acquisition,
        ``top_occupancy`` measured 58.6% on each engine over 5 ms and no
-       overrun, and ``top_loop_occupancy`` the same with every channel
-       tracking.
+       overrun, and ``top_loop_occupancy`` 58.7% with every channel
+       tracking. With every epoch ending on a block's last sample,
+       ``top_occupancy_aligned`` measured 59.4% on each engine, 0.98 engine
+       cycles more per epoch end than with mid-block ends.
    * - A 41-bin, 16,384-point search sustains at least 1.8 samples per
        cycle
      - ``make test``, row ``acq_engine_throughput``
