@@ -1643,10 +1643,9 @@ The figures are listed in the following table, as measured by
      - 0
      - Met
 
-The run of ``make coverage`` inside ``make ci`` on this tree built 32
-models in 299 s of wall-clock time (1,421 s of processor time) and ran 182
-rows in 214 s (731 s of processor time), and none failed. Every unit was
-at or above 90%, with 98.3% of lines and 97.7% of branches overall, and it
+A run of ``make coverage`` on this tree, three jobs at a time, ran 204 rows
+on 32 models, and none failed. Every unit was
+at or above 90%, with 98.0% of lines and 97.8% of branches overall, and it
 hit all 54 cover points of section 3.2. The points of the common unit that
 are excluded are the bodies of the RAM wrappers' elaboration-time
 functions.

@@ -111,7 +111,7 @@ that produced it.
 | Synthesized netlist of the layout build from unknown values: one top-level test, control outputs known after reset, command pushes after reset | pass | pass (783,263 cells) | `make gates` |
 | Layout build, unit by unit: nets routed, router DRC violations, setup and hold slack at the slow and fast corner, routed netlist against the RTL | every net routed, 0 violations, 0 ps or more, equivalent | 26 of 26 units pass (table below) | `make pnr` |
 | Formal proofs at small sizes (FIFOs, handshake, command-queue links, channel pick, loop record order, accumulator banks, dump queue, event FIFO) | every proof passes | 22 tasks passed; the loop proof is bounded at depth 112 | `make formal` |
-| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.3% lines, 97.7% branches overall); 54 of 54 cover points hit | `make coverage` |
+| Line and branch coverage per unit, with the ring and top | at least 90% | every unit at or above 90% (98.0% lines, 97.8% branches overall); 54 of 54 cover points hit | `make coverage` |
 
 `make pnr` takes the layout build unit by unit. Each unit is synthesized
 alone against `syn/unit.sdc` and laid out from `syn/config.mk`, and its
