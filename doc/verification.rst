@@ -749,15 +749,11 @@ far above what a quiet machine gives, and processor time is the measure.
      - About 18 minutes, the loop engine's cover task, beside which every
        other task fits
 
-A whole ``make ci`` on a clean clone with an empty home folder took
-1,709 s (28.5 minutes) on the tree before the status record FIFO, the
-resume point of a cut block and the TIC request count, on eight cores that
-also carried two layout runs. In it the 307 test rows then in the tables
-passed, coverage built its 32 models in 299 s of wall-clock time and ran its
-182 rows in 214 s, the 31 mutants ran, and the 22 proof tasks took 1,159 s
-on two jobs beside the other targets. On this tree, with 338 rows, the test
-target alone took about 39 minutes on a machine loaded by layout and
-synthesis runs, so the half hour is not shown to be met.
+A whole ``make ci`` on a clean clone with an empty home folder took 2,456 s
+(41 minutes) on this tree's RTL, on eight cores with no other run beside it.
+In it the 392 test rows passed, coverage ran its 204 rows on 32 models, 31
+mutants ran with 29 killed and the two waived rows not counted, and the 22
+proof tasks passed, so the half hour is not met.
 
 1.10 Gate-level runs
 --------------------
