@@ -751,8 +751,9 @@ far above what a quiet machine gives, and processor time is the measure.
 
 A whole ``make ci`` on a clean clone with an empty home folder took 2,456 s
 (41 minutes) on this tree's RTL, on eight cores with no other run beside it.
-In it the 392 test rows passed, coverage ran its 204 rows on 32 models, 31
-mutants ran with 29 killed and the two waived rows not counted, and the 22
+In it the 392 test rows passed, coverage ran its 204 rows on 32 models, 29
+of the 31 mutants were killed and the two waived ones (m006, m015)
+survived as their waivers state, and the 22
 proof tasks passed, so the half hour is not met.
 
 1.10 Gate-level runs
